@@ -1,0 +1,430 @@
+Niverville-TOE specification
+============================
+
+The engine is event-driven. Every input (a received frame, a fetched work
+entry, a timer expiry, a QP command) becomes an event. Events wait in a
+shared event buffer as per-QP lists. A flow-consistent scheduler picks one QP
+a cycle that has nothing in the protocol pipeline, the buffer hands that QP's
+oldest event to the four-stage pipeline, and the pipeline reads the QP's
+context, decides, writes the context back and sends at most one instruction
+to each unit behind it. The structure follows the HtraP transport shell of
+*Combining High-Level-Synthesis and Register-Transfer Level Design for
+Programmable Hardware*, chapter 2 (scheduler information table, safe-flow
+queues, per-flow event memory with item counters, split of instructions among
+packet generator, reassembly and timers), with the programmable engine
+replaced by fixed logic for one transport.
+
+What is seen at the ports is in the interface document. This document gives
+the units, their contracts, the transport rules and the lifecycle. Types and
+widths are those of ``nv_pkg``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Owns
+   * - Receive parser
+     - ``nv_rx_parser``
+     - frame FIFO, receive drop counters
+   * - Receive placement
+     - ``nv_rx_placement``
+     - per-QP receive state, RQ cache, write tracking
+   * - Event buffer
+     - ``nv_event_buffer``
+     - event entries, per-QP lists, free list, credits
+   * - Scheduler
+     - ``nv_scheduler``
+     - information table, new and returning queues
+   * - Protocol pipeline
+     - ``nv_pipeline``
+     - 512-bit QP context, instruction FIFOs
+   * - Timer
+     - ``nv_timer``
+     - per-QP timer records, two-level wheel
+   * - Packet generator
+     - ``nv_pkt_gen``
+     - SQ cache, start-PSN lanes, transmit state, pending resends, header
+       templates, read staging
+   * - Host interface
+     - ``nv_host_if``
+     - registers, QP state table, work-queue and CQ state, completion
+       writer, AXI arbitration
+
+Each unit writes only its own tables. The host interface writes the SQ cache
+and header templates of the packet generator and the RQ cache and receive
+state of placement through write ports on those units. The pipeline writes
+the generator's lanes, transmit limit and snd_una copy through its
+instructions, which the generator applies in order.
+
+Handshakes
+~~~~~~~~~~
+
+Every ``*_valid``/``*_ready`` pair is a standard valid-ready handshake: a
+transfer happens in a cycle where both are high, and a source that raised
+valid keeps it and its data until the transfer. Ports with ``valid`` and no
+``ready`` must be taken in the cycle they are valid. Every unit with per-QP
+tables clears them after reset with a sweep of at most ``num_qp`` cycles and
+raises ``init_done`` when done. The host interface's ``STATUS.init_done`` is
+the AND of them.
+
+Unit contracts
+--------------
+
+Receive parser
+~~~~~~~~~~~~~~
+
+All headers of an accepted frame lie in its first beat: the longest is 14
+bytes of Ethernet, 8 of tags, 60 of IPv4, 8 of UDP and 24 of ACK header,
+ending at byte 114 of 128. The transport header can therefore never straddle
+two beats, and the two-beat window of the plan is not needed. The parser
+reads the IPv4 total length from the first beat, so it knows the frame's
+size before its second beat, and drops a frame whose beats do not fit the
+frame FIFO at that point.
+
+Per frame the parser:
+
+1. Reads the QP state table (``qps_rd_*``, answer one cycle later, high for
+   a QP in ready) for the destination QPN. A QPN at or above ``num_qp`` is
+   unknown without a lookup.
+2. Judges the frame at its last beat, in this order of precedence: FIFO full
+   (decided at the first beat), bad flag, malformed, unknown QP. Each drop
+   counts once in its class.
+3. For a frame that passes, asks the event buffer for one credit
+   (``cred_req_*``). The answer comes exactly two cycles later
+   (``cred_rsp_valid`` with ``cred_rsp_ok``). Without a credit the frame is
+   dropped and counted as RX_NO_CREDIT.
+4. Sends an ACK frame as an RX_ACK event (``ack_ev_*``), or a data frame as a
+   header (``pkt_*``) and, when its payload is not empty, all its beats from
+   the first (``beat_*``), in frame order. The payload starts at byte
+   ``payload_start`` of the first beat.
+
+The frame FIFO holds ``rx_fifo_beats`` beats. Dropped frames leave nothing in
+it. A frame accepted consumes exactly one credit, used by the RX_ACK or by
+placement's RX_DATA for that packet.
+
+Receive placement
+~~~~~~~~~~~~~~~~~
+
+Per QP placement keeps: open flag, rcv_nxt, a 256-bit bitmap of PSNs
+received at or above rcv_nxt, the next message to complete and the confirmed
+count (both message numbers), and per RQ slot the message's received length,
+last PSN (once its LAST or ONLY packet is in) and status. The RQ cache holds
+16 slots a QP, slot = RQ index mod 16, each with its RQ index as a tag,
+address and length. ``rcv_init`` opens a QP (rcv_nxt = ``rcv_psn``, bitmap
+and counts zero, message numbers from 0) or closes it.
+
+For each packet in arrival order, one a cycle, with forwarding between
+packets of the same QP:
+
+- closed QP: no write, RX_DATA with outcome NO_BUFFER (the pipeline
+  discards it, the QP not being ready).
+- PSN below rcv_nxt, or its bit set: DUPLICATE. At or past rcv_nxt + 256:
+  OUT_OF_WINDOW. RQ slot of the message number not holding that RQ index:
+  NO_BUFFER. offset + payload length past the buffer length: LENGTH_ERROR,
+  and the message's status becomes LENGTH_ERROR. None of these writes.
+- Otherwise ACCEPTED: the payload is written at buffer address + offset, the
+  bit set and rcv_nxt moved over the run of set bits.
+- Every packet gives one RX_DATA event with the outcome,
+  rcv_nxt, SACK map and confirmed count after the packet. ``ack_now`` is set
+  unless the outcome is ACCEPTED, rcv_nxt moved by exactly one, the bitmap
+  is empty after the packet, and the packet is not the last of a message.
+- A LAST or ONLY packet, accepted or LENGTH_ERROR, records the message's
+  last PSN and length (offset + payload length).
+
+Writes use AXI ID 0, so their responses return in order. Placement keeps an
+in-order tracking FIFO of its write bursts. When rcv_nxt passes the last PSN
+of the next message to complete, a completion marker for that message goes
+into the same FIFO behind every write issued so far. When the marker reaches
+the head, every write of the message has its response: the message has
+reached its completion point. Placement then requests its receive completion
+(``rcq_req``, status OK, LENGTH_ERROR, or DMA_ERROR if a write of the QP
+failed), advances the confirmed count, and offers RX_COMPLETE as an
+uncredited event (``credited`` clear). Markers are made in message order per
+QP, so completions are in RQ order. A write with an error response gives a
+DMA_ERROR completion request for its message, which starts the QP's drain in
+the host interface, and no later completion of that QP is OK.
+
+``fence_req`` is a pulse. From the next cycle ``fence_done`` is low until
+every write burst and marker issued before the pulse has left the tracking
+FIFO and its completion request has been taken by the host interface.
+
+Event buffer
+~~~~~~~~~~~~
+
+``ev_entries`` entries of ``nv_event_t``, per-QP singly linked lists (head,
+tail, enqueue count, dequeue count; each field written by one side only), a
+free list with never-used entries handed out from a counter after reset. One
+enqueue and one dequeue a cycle, including both on one QP.
+
+Credits. A request is granted when free entries minus credits outstanding
+exceed ``ev_reserved`` and the QP's queued count plus its outstanding credits
+is below ``QP_CAP``. The per-QP count may be a few cycles old. A grant
+reserves an entry until the credited event is enqueued. Placement emits an
+RX_DATA for every packet it gets, closed QP or not, so credits are never
+returned, only consumed.
+
+Sources. ``ack_ev`` (parser, credited), ``rx_ev`` (placement, credited
+RX_DATA, or uncredited RX_COMPLETE entered only when free entries minus
+credits outstanding exceed ``ev_reserved``, otherwise dropped and counted as
+PL_COMPLETE_SKIPPED), ``tmr_ev`` and ``host_ev`` (may use the reserve, wait
+while no entry is free). Network sources go first. Every enqueue gives a
+notice (``notice_valid``, ``notice_qpn``) in the same or the next cycle.
+
+Dequeue. ``deq_valid`` with ``deq_qpn`` from the scheduler gives
+``out_valid`` with the QP's oldest event exactly two cycles later, with
+``last`` set when the QP's list is empty after it (enqueues in the same cycle
+as the dequeue do not count; their notices reach the scheduler). A dequeue is
+only ever issued for a QP with a queued event.
+
+Scheduler
+~~~~~~~~~
+
+Information table, two bits per QP in flip-flops: isActive and
+hasNewEvents.
+
+- Notice for a QP not active: set isActive, push it on the new queue.
+- Notice for an active QP: set hasNewEvents.
+- Return (``ret_valid``, ``ret_qpn``, ``ret_last``) with hasNewEvents set or
+  ``ret_last`` clear: push it on the returning queue, clear hasNewEvents.
+  Otherwise clear isActive.
+- Notice and return for the same QP in one cycle: the return is applied
+  first and the notice second. The QP stays active and goes on the returning
+  queue once, and hasNewEvents ends clear.
+- Dispatch (``deq_valid``) in a cycle where ``disp_ok`` is high and a queue
+  is not empty. The queues take turns, and an empty queue gives its turn to
+  the other.
+
+A QP is in at most one queue, at most once, and never while it is in the
+pipeline. Each queue holds ``num_qp`` entries and cannot overflow.
+
+Protocol pipeline
+~~~~~~~~~~~~~~~~~
+
+S1 reads the context, S2 and S3 compute, S4 writes the context, returns the
+QP to the scheduler and pushes at most one entry into each of its output
+FIFOs (generator instructions, timer commands, completion requests).
+``disp_ok`` is low while any output FIFO has fewer free entries than the
+events that can be between the scheduler's dispatch and S4. The pipeline
+never stalls. The generator's tx_next read (``txn_rd_*``) is issued in S1
+and answered one cycle later.
+
+The context holds the fields below. Send state is in PSNs, message numbers
+(``msn``, on the wire) and SQ indices (``sq``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - state
+     - not ready, ready, failed
+   * - mtu_log
+     - 8 to 12
+   * - snd_una, snd_nxt, snd_end
+     - oldest unacknowledged PSN, granted limit, end of posted data
+   * - msn_una, msn_next
+     - oldest unconfirmed and next message number
+   * - sq_una, sq_next
+     - oldest uncompleted and next SQ index
+   * - lenerr
+     - 16 bits by SQ slot: posted entries that were over 16 MB
+   * - scoreboard
+     - 64 bits, bit *j* is PSN snd_una + *j* acknowledged selectively
+   * - rec_valid, rec_psn
+     - recovery round open, highest PSN resent in it
+   * - burst_valid, burst_psn
+     - burst recovery open, tx_next at the timeout that opened it
+   * - retries, stalls
+     - timeouts counted against the limit, timeouts in a row without
+       progress
+   * - rto
+     - current timeout in ticks
+   * - gen, timer_on
+     - timer generation, timer running
+   * - ack_count
+     - accepted in-order packets since the last ACK sent
+
+Transport rules
+---------------
+
+All PSN arithmetic and comparisons are modulo 2^24 (``psn_lt``: a is before
+b when the 24-bit difference a − b has its top bit set). Message numbers and
+indices are modulo 2^16.
+
+Open and close
+~~~~~~~~~~~~~~
+
+QP_CMD open initialises the context (ready, PSNs at ``snd_psn``, counts
+zero, rto = TIMEOUT_BASE, new generation), sends GI_OPEN to the generator
+(tx_next, tx_limit and snd_una copy at ``snd_psn``, all 16 lanes invalid, no
+pending resends), cancels the timer and requests CR_OPEN_DONE. QP_CMD flush
+marks the context not ready, sends GI_FLUSH, cancels the timer and requests
+CR_FLUSH_MARK. Any other event for a QP not ready is discarded and counted
+(PP_NOT_READY).
+
+Sender
+~~~~~~
+
+Post. SEND_WQE with length over 16 MB sets its lenerr bit and advances
+sq_next, nothing is sent. Otherwise the message takes
+n = max(1, ceil(length / 2^mtu_log)) PSNs from snd_end: GI_POST writes lane
+(sq_idx mod 16) with start snd_end and message number msn_next, snd_end
+advances by n, msn_next and sq_next by one, and tx_limit = min(snd_end,
+snd_una + 256) goes in the same instruction. A posted entry that is at
+sq_una and over 16 MB completes at once (see completion).
+
+Window. At most 256 PSNs are in flight (snd_nxt − snd_una ≤ 256), and the SQ
+cache bounds posted messages to 16. snd_nxt is the granted limit. The
+generator sends new data up to tx_limit by itself.
+
+ACK. An RX_ACK with cumulative PSN c outside [snd_una, snd_nxt] is ignored
+and counted. Otherwise snd_una moves to c, the scoreboard shifts by the
+advance (cleared when the advance is 64 or more) and the SACK map is merged
+(scoreboard bit *j* + 1 from SACK bit *j*). Progress is snd_una moving or the
+confirmed count moving; it clears retries and stalls and sets rto back to
+TIMEOUT_BASE.
+
+Holes. A PSN snd_una + *j* below snd_nxt and *j* < 64, with its scoreboard
+bit clear, is resent when at least DUP_THRESH scoreboard bits above it are
+set, or, while burst recovery is open, when it is below burst_psn and at
+least one bit above it is set. A PSN is resent at most once a recovery
+round: only PSNs after rec_psn qualify while a round is open. Resending opens
+a round if none is open and sets rec_psn to the highest PSN resent. The round
+closes when snd_una passes rec_psn. Burst recovery closes when snd_una
+reaches burst_psn.
+
+Completion. The confirmed count k from an RX_ACK (or the same field of any
+later ACK) completes the messages in [msn_una, k) when k − msn_una ≤
+msn_next − msn_una, else it is ignored. sq_una advances past that many
+entries without the lenerr bit, then past any lenerr entries that follow,
+and CR_SEND_DONE names the new sq_una and the lenerr bits passed (their
+completion status is LENGTH_ERROR, all others OK). lenerr bits passed are
+cleared.
+
+Timer. The timer runs while any posted message is unconfirmed (msn_una ≠
+msn_next, or a lenerr entry is waiting behind one). It is started with rto
+when it is not running and something becomes unconfirmed, restarted with rto
+on progress while something is still unconfirmed, and cancelled when
+everything is confirmed. Every start, restart and cancel takes a new
+generation.
+
+Timeout. A TIMEOUT with an old generation is discarded and counted. With the
+current one:
+
+- Packets in flight (snd_una ≠ snd_nxt): S1 reads the generator's tx_next.
+  If tx_next = snd_una the first packet has not left yet, so the timer is
+  restarted and nothing else changes. Otherwise retries and stalls count
+  one, rto doubles (at most 32,767 ticks), a new round opens with snd_una
+  alone resent (GI_UPDATE with mask bit 0), burst recovery opens at tx_next,
+  and the timer restarts. When stalls reaches 2, the resend instead covers
+  every PSN in [snd_una, min(snd_nxt, snd_una + 64)) with its scoreboard bit
+  clear (go-back), rec_psn is set to the highest of them, and stalls starts
+  over.
+- No packet in flight but a message unconfirmed: retries counts one, rto
+  doubles, GI_PROBE resends PSN snd_nxt − 1 (the receiver answers a duplicate
+  with an ACK that carries its current count), and the timer restarts.
+- When retries passes RETRY_LIMIT, the context goes to failed, the timer is
+  cancelled and CR_FATAL with RETRY_EXCEEDED is requested. The host interface
+  then drains the QP.
+
+Receiver (pipeline side)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+RX_DATA with ``ack_now`` clear and outcome ACCEPTED counts ack_count. An ACK
+(GI_ACK with rcv_nxt, SACK map and confirmed count from the event) is sent
+when ack_count reaches ACK_COALESCE, for every RX_DATA with ``ack_now`` set
+and for every RX_COMPLETE. Sending an ACK clears ack_count.
+
+Packet generator
+~~~~~~~~~~~~~~~~
+
+Per QP: tx_next, tx_limit, snd_una copy, mtu_log, enabled flag, 16 lanes
+(start PSN, message number, valid) read together, SQ cache (address,
+length), header template (peer QPN, peer IP), pending resends (base PSN and
+64-bit mask, merged on each GI_UPDATE and GI_PROBE).
+
+- Instructions are applied in order, one a cycle. GI_ACK goes to a short ACK
+  queue, everything else updates tables at once, so the instruction FIFO
+  drains at one a cycle while the ACK queue has room.
+- A QP with tx_next before tx_limit, or with pending resends, is on a ready
+  ring. The generator serves ACKs first, then resends, then new data, each
+  at a packet boundary, QPs round robin.
+- PSN to slot: the lane with the nearest valid start at or below the PSN.
+  Offset = (PSN − start) << mtu_log. A resend of a PSN outside [snd_una copy,
+  tx_next) is dropped at issue and counted (GI_PROBE is exempt from the
+  lower bound).
+- Reads fetch up to 4 KB of one message inside one 4 KB page, covering as
+  many whole packets as fit. At most ``max_reads`` new-data reads are in
+  flight, each with its own ID, into a staging ring of 128-byte lines
+  allocated in issue order. ``retx_slots`` slots of 4 KB with their own IDs
+  serve resends only. New-data packets leave in the order their reads were
+  issued.
+- GI_FLUSH sets tx_limit to tx_next, clears the QP's pending resends and
+  disables it, then ``flush_done`` names the QP once nothing of it is queued
+  for transmit.
+- ``fence_req`` and ``fence_done`` as in placement, for payload reads.
+- A read with an error response reports ``dma_err`` for its QP and the packet
+  is not sent.
+
+Timer
+~~~~~
+
+Per QP one timer: deadline, generation, armed. Two wheels: 256 slots of one
+tick and 256 slots of 256 ticks, the tick from TIMER_DIV cycles. A start
+with delay d puts the timer in the fine wheel when d < 256, else in the
+coarse wheel, from which it drops to the fine wheel on its coarse slot.
+Cancel and restart take effect at once, whatever list the timer is on. A
+timer fires in the tick of its deadline or the next. The expiry is a TIMEOUT
+event with the generation of the start that armed it. Commands are taken one
+a cycle and never wait for expiries. Expiries leave at one a cycle while the
+event buffer takes them.
+
+Host interface
+~~~~~~~~~~~~~~
+
+Registers as in the interface document. QP state table (reset, ready,
+draining, error) with a read port for the parser that answers ready only
+after CR_OPEN_DONE. qp_open writes the work-queue state, the header template
+(``tmpl_wr``) and placement's receive state (``rcv_init`` open), then
+enqueues QP_CMD open. Work entries are fetched while a queue has free cache
+slots (16 a queue): SQ entries go to the SQ cache (``sq_fill``) and give a
+SEND_WQE event each, RQ entries go to the RQ cache (``rq_fill``).
+
+Completions: CR_SEND_DONE completes SQ entries from the QP's send consumer
+up to ``upto_idx``, each with a wr_id read from its work entry and its
+status, freeing their cache slots. ``rcq_req`` completes one RQ entry.
+
+Drain, on qp_reset, CR_FATAL, a DMA_ERROR receive completion, a payload read
+error (``dma_err``) or an error response on its own transfers for the QP:
+
+1. QP state to draining. ``rcv_init`` close to placement. QP_CMD flush into
+   the event buffer.
+2. Wait for CR_FLUSH_MARK from the pipeline and ``flush_done`` from the
+   generator for the QP.
+3. Pulse ``fence_req``, wait until both ``fence_done`` are high, and take
+   every receive completion request offered before that.
+4. Write the remaining completions in order: the error status for the
+   oldest uncompleted send entry (for an error), FLUSHED for every other
+   posted send and receive entry.
+5. QP state to error, or reset after qp_reset.
+
+One drain runs at a time. A second waits.
+
+AXI arbitration: read addresses of the generator and the host interface
+round robin, write bursts of placement and the host interface round robin
+with write data in address order, responses routed by ID.
+
+Reset
+-----
+
+``rst_n`` resets every control register: FIFOs empty, pointers zero, QPs in
+reset, counters zero. RAM contents are not reset. Each unit sweeps its
+per-QP tables after reset and raises ``init_done``. Until the host
+interface's ``init_done``, ``rx_tready`` is low and QP commands and
+doorbells are refused. The register port answers from the first cycle after
+reset. A reset abandons every transfer on the AXI ports: the host memory and
+the MAC must reset their side with the engine.

@@ -1,0 +1,4 @@
+`verilator_config
+// Assertions read rst_n in "disable iff", which Verilator counts as a
+// synchronous use; no design logic samples the reset synchronously.
+lint_off -rule SYNCASYNCNET

@@ -302,6 +302,24 @@ package nv_pkg;
     psn_t rcv_psn;
   } nv_rcv_init_t;
 
+  // COMPLETION WRITER JOBS (host interface internal)
+  typedef struct packed {
+    qpn_t qpn;
+    cqn_t cqn;
+    logic is_recv;
+    idx_t idx;             // work-entry ring index
+    addr_t wqe_addr;       // address of the work entry, for wr_id and length
+    len_t bytes;
+    logic bytes_from_wqe;  // send completions report the posted length
+    nv_status_e status;
+  } nv_cpl_job_t;
+
+  typedef struct packed {
+    cqn_t cqn;
+    addr_t base;
+    logic [3:0] size_log;
+  } nv_cq_setup_t;
+
   // RECEIVED DATA PACKET (parser to placement)
   typedef struct packed {
     qpn_t qpn;

@@ -428,3 +428,66 @@ interface's ``init_done``, ``rx_tready`` is low and QP commands and
 doorbells are refused. The register port answers from the first cycle after
 reset. A reset abandons every transfer on the AXI ports: the host memory and
 the MAC must reset their side with the engine.
+
+Protocol models
+---------------
+
+Two Murphi models under ``model/`` are run by ``make model`` with rumur
+(outside CI). Both finish without error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - Checks
+     - States (``make model``)
+   * - ``protocol.m``
+     - one QP, two messages of two packets, window and receive window 4,
+       SACK map 3 bits, DUP_THRESH 2, ACK_COALESCE 2, two frames a
+       direction in flight, at most two frames lost, one duplicated, one
+       early timer expiry, one RX_COMPLETE skipped
+     - every message confirmed and completed, none completed before the
+       receiver's completion point, no packet placed twice, no ACK beyond
+       the PSNs sent, no packet beyond the receive window, no QP failure
+       under these bounded faults, no deadlock
+     - 5,744,715
+   * - ``dispatch.m``
+     - three QPs, three event entries, six events a run, cycle by cycle
+       with the two event-read stages and four pipeline stages
+     - a QP at most once in the pipeline, never queued while in it and
+       queued once, events of a QP in order with none lost or duplicated,
+       entries conserved, an active QP is queued or in flight, no hang
+     - 503,885
+
+What the models leave out:
+
+- The protocol model takes every packet of a message as one PSN range with
+  no PSN wrap, no window limit below the message count, no coalescing timer
+  and no second QP. The timer fires only once nothing else can move (plus
+  one early expiry), which stands for a timeout longer than any queueing.
+  PSN wrap, the 256-packet window and the 16-message limit are covered by
+  simulation.
+- The dispatch model has no credit check of network events, no per-QP cap
+  and no reserve. Sources wait while no entry is free. ``disp_ok`` is a free
+  input each cycle.
+
+Decisions the models forced:
+
+- With the plan's timer rule (cancel when the window empties) the protocol
+  model deadlocks when the RX_COMPLETE that carries the last confirmed count
+  is skipped or its ACK is lost. The timer therefore runs while any message
+  is unconfirmed, and a timeout with an empty window sends a probe (see
+  "Timeout"). The case is a directed test (``lost_last_ack``).
+- The generator must serve resends ahead of new data, and a timer expiry
+  that arrives while resends are still queued in the generator must not
+  count against the retry limit faster than the resends can leave. In the
+  model the expiry waits for the generator to go quiet. In the RTL this is
+  the tx_next check and the timeout being far longer than generator
+  latency.
+- The scheduler pops a queue from its state at the clock edge. A QP pushed
+  in a cycle is dispatched in the next cycle at the earliest, which gives
+  the six-cycle loop of a hot QP.
+- An enqueue is accepted by the free count at the clock edge, and the last
+  flag of a dequeue in the same cycle does not count it. Its notice sets
+  hasNewEvents, so the QP returns to the returning queue.

@@ -1,0 +1,195 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second review of the plan followed. The
+table keeps each fault that held, its fix and the test or run that covers it.
+Test names are those of ``dv/tests.list`` (run by ``make test``) and of the
+unit lists; a row whose test does not pass yet is in the known-issues list of
+the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP opened with initial receive PSN 1000 while placement still holds
+       rcv_nxt 0 from the sweep: every packet is out of window and the
+       sender dies on retries. The header template was never written either.
+     - hang
+     - The host interface runs qp_open: work-queue state, header template
+       and placement's receive state first, then QP_CMD open. The QP turns
+       ready for frames when the pipeline reports the open done.
+     - ``nonzero_psn``, ``reopen``
+   * - 2
+     - Full window, PSN 5 lost, 6 to 255 arrive. The resent 5 moves rcv_nxt
+       to 256 in order and not last, so no ACK goes out and the sender
+       times out and resends 5 again.
+     - target miss
+     - ACK at once when rcv_nxt moves by more than one, while the bitmap is
+       not empty, on the last packet of a message and on RX_COMPLETE.
+     - ``single_loss_full_window``, ``loss_1pct``
+   * - 3
+     - Finding a hole's SQ slot needs all 16 start PSNs of a QP. With one
+       slot a word that is 16 reads and about 42 cycles of retransmit
+       response.
+     - target miss
+     - Start PSNs in 16 lane RAMs read together.
+     - ``retx_response``
+   * - 4
+     - New data backlogged fills all 32 staging slots, so a resend waits up
+       to 53 cycles for a slot and then leaves behind 31 staged packets.
+     - target miss
+     - Two 4 KB staging slots and their read IDs are kept for resends; a
+       staged resend leaves at the next packet boundary.
+     - ``retx_response_backlog``
+   * - 5
+     - A doorbell 3 cycles after qp_open finds the QP not yet ready and is
+       ignored, so poll_cq never returns.
+     - hang
+     - The host interface owns the lifecycle and accepts doorbells from the
+       open; SEND_WQE queues behind QP_CMD in the QP's list.
+     - ``doorbell_after_open``
+   * - 6
+     - A resend of PSN 104 is queued, the original arrives, the message
+       completes and its SQ slot is refilled. The queued resend maps 104
+       into the new slot and reads a foreign buffer.
+     - data corruption
+     - The generator drops at issue any resend outside [snd_una copy,
+       tx_next) and looks up each PSN's slot by itself.
+     - ``queued_retx_refill``
+   * - 7
+     - Retry limit with placement writes outstanding: FLUSHED is written,
+       the host reposts the buffer, the late writes land in it. Reset and
+       re-open with the same PSNs lets old resends in.
+     - data corruption
+     - Error and reset drain: frames dropped, placement closed, generator
+       flushed, a fence on writes and reads issued before, then the
+       completions in order. qp_open is refused until then.
+     - ``retry_limit``, ``reset_under_traffic``, ``reopen``
+   * - 8
+     - A zero-length post takes zero PSNs and shares its start with the next
+       message. Three 2 GB messages at a 256-byte MTU wrap the PSN space.
+     - hang, wrong data
+     - max(1, ceil(length / MTU)) packets, zero length is one ONLY packet,
+       messages up to 16 MB, longer ones complete LENGTH_ERROR unsent.
+     - ``zero_length``, ``max_length``, ``over_length``
+   * - 9
+     - The receiver reports message m complete, the sender frees it, then a
+       payload write of m returns SLVERR: m is lost.
+     - data corruption
+     - The confirmed count moves only at the completion point, after OKAY
+       write responses.
+     - ``rx_write_error``
+   * - 10
+     - 16 QPs post 16 × 64 KB: 256 transmit instructions fill the
+       generator's FIFO, dispatch stops for every QP and the event buffer
+       overflows.
+     - target miss
+     - Per-QP tx_next and tx_limit in the generator with a ready ring; only
+       resends and ACKs are queued.
+     - ``loss_1pct``, ``retx_response_backlog``
+   * - 11
+     - A one-beat SACK right behind a 4 KB data frame waits 34 beats in a
+       store-and-forward parser, about 61 cycles of retransmit response.
+     - target miss
+     - Headers are parsed as the frame arrives, ACKs leave at their last
+       beat, only data payload goes through the frame FIFO.
+     - ``retx_response_behind_data``
+   * - 12
+     - One read per packet at a 256-byte MTU covers 432 ns of host latency
+       with 32 reads, about 86 Gb/s at 1 µs.
+     - target miss
+     - Reads of up to 4 KB a message chunk into a ring of 128-byte lines.
+     - ``tx_rate_mtu256``
+   * - 13
+     - A lost resend causes two timeouts and a go-back over the whole
+       window, resending up to 191 delivered packets.
+     - target miss
+     - A timeout resends snd_una alone; go-back after two timeouts without
+       progress covers at most 64 PSNs and skips those marked.
+     - ``lost_retx``, ``loss_1pct``
+   * - 14
+     - RX_DATA needs more bits than the event union held.
+     - minor
+     - 128-bit union; RX_DATA carries outcome, ACK flag, confirmed count,
+       rcv_nxt and SACK map (108 bits).
+     - elaboration (``make lint``)
+   * - 15
+     - The network offers at most 0.93 events a cycle, so 95% dispatch
+       cannot come from wire traffic alone.
+     - minor
+     - Measured with the buffer kept loaded by network and host events for
+       64 or more QPs after warm-up.
+     - scheduler throughput test of the unit list
+   * - 16
+     - Under a deep transmit backlog the first packet can still be queued
+       when the timer fires, which counts a retry.
+     - target miss
+     - A timeout reads the generator's tx_next and only restarts the timer
+       when snd_una was not sent yet.
+     - pipeline unit test (timeout with tx_next at snd_una)
+   * - 17
+     - The last ACK that carries the confirmed count is lost (or its
+       RX_COMPLETE skipped for want of a credit) after the window emptied
+       and the timer was cancelled. Nothing provokes another ACK and the
+       message never completes. Found in the second review and by the
+       protocol model.
+     - hang
+     - The timer runs while any message is unconfirmed. A timeout with an
+       empty window counts a retry and resends the last PSN (GI_PROBE,
+       exempt from the snd_una bound), which draws an ACK with the current
+       count.
+     - ``lost_last_ack``, protocol model
+   * - 18
+     - Draining does not stop the generator, so reads from reused buffers
+       leave after FLUSHED, and an RX_ACK still queued completes a flushed
+       message OK.
+     - data corruption
+     - The drain sends QP_CMD flush. The pipeline marks the context not
+       ready (later events are discarded) and flushes the generator; the
+       fence starts only after both have confirmed.
+     - ``reset_under_traffic``
+   * - 19
+     - A re-opened QP keeps its old tx_next and start-PSN lanes, so a new
+       message maps to the previous session's work entry.
+     - data corruption
+     - QP_CMD open loads tx_next and invalidates all 16 lanes (GI_OPEN)
+       before any SEND_WQE of the new session.
+     - ``reopen``
+   * - 20
+     - One expected message number per resend instruction drops a valid
+       resend of a second message's PSN, and a go-back past the last posted
+       PSN reads beyond the buffer.
+     - target miss, wrong data
+     - Resends are issued only in [snd_una copy, tx_next) with a slot
+       lookup for each PSN.
+     - ``queued_retx_refill``, pktgen unit test
+   * - 21
+     - Go-back entries take thousands of cycles to send; a few of them fill
+       the instruction FIFO and stop dispatch for every QP.
+     - target miss
+     - Pending resends are a per-QP base and mask in the generator, merged
+       on update and served round robin, so dispatch never waits on them.
+     - ``peer_down`` (open)
+   * - 22
+     - A loss burst longer than the SACK map recovers one packet per
+       timeout, because each timeout makes progress and go-back never
+       starts.
+     - target miss
+     - Burst recovery: a timeout records tx_next; until snd_una passes it,
+       each advancing ACK resends every missing PSN below it once a round,
+       without the duplicate threshold.
+     - ``loss_burst``
+   * - 23
+     - The plan's two-beat header window assumes a transport header beyond
+       byte 128, but the longest header set ends at byte 114, so every
+       header is in the first beat.
+     - minor
+     - The parser parses from the first beat alone; no header straddles.
+     - parser unit test (two tags, IHL 15, ACK)

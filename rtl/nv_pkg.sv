@@ -134,8 +134,6 @@ package nv_pkg;
     QPC_FLUSH = 2'd1
   } nv_qp_cmd_e;
 
-  localparam int unsigned EV_BODY_W = 128;
-
   typedef struct packed {
     logic [19:0] spare;
     nv_rx_outcome_e outcome;
@@ -379,7 +377,6 @@ package nv_pkg;
   localparam logic [1:0] AXI_OKAY = 2'b00;
 
   // AXI ID MAP
-  localparam axi_id_t AXI_ID_HOST_BASE = 6'h30;  // 0x30..0x3F host interface reads and writes
   localparam axi_id_t AXI_ID_WQE_FETCH = 6'h30;
   localparam axi_id_t AXI_ID_WRID_READ = 6'h31;
   localparam axi_id_t AXI_ID_CQE_WRITE = 6'h30;

@@ -1,0 +1,7 @@
+rtl/nv_pkg.sv
+rtl/nv_fifo.sv
+rtl/nv_ram_1r1w.sv
+rtl/nv_axi_mux.sv
+rtl/nv_host_cmpl.sv
+dv/unit/cmpl/tb_host_cmpl.sv
+dv/unit/cmpl/tb_axi_mux.sv

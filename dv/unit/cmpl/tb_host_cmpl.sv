@@ -1,0 +1,715 @@
+`timescale 1ns / 1ps
+// Completion writer against a CQ ring model and a host memory model
+module tb_host_cmpl;
+  import nv_pkg::*;
+
+  localparam nv_cfg_t CFG = NV_CFG_DEFAULT;
+  localparam int unsigned NUM_CQ = CFG.num_cq;
+  localparam int unsigned TB_CQS = 6;
+  localparam int unsigned MAX_JOBS = 16384;
+  localparam int unsigned WATCHDOG_CYCLES = 600000;
+  localparam logic [63:0] WQE_REGION = 64'hA5C0_0000_4000_0000;
+  localparam logic [63:0] RING_REGION = 64'h0000_7F00_0000_0000;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam axi_id_t ID_READ = 6'h31;
+  localparam axi_id_t ID_WRITE = 6'h30;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WATCHDOG_CYCLES)) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // DESIGN
+  logic         init_done;
+  logic         cq_setup_valid = 1'b0;
+  nv_cq_setup_t cq_setup = '0;
+  logic         cq_db_valid = 1'b0;
+  cqn_t         cq_db_cqn = '0;
+  idx_t         cq_db_ci = '0;
+  cqn_t         cq_stat_cqn = '0;
+  logic         cq_stat_overrun;
+  idx_t         cq_stat_pi;
+  logic         job_valid = 1'b0;
+  logic         job_ready;
+  nv_cpl_job_t  job = '0;
+  logic         done_valid;
+  nv_cpl_job_t  done;
+  logic         err_valid;
+  qpn_t         err_qpn;
+  logic         cpl_ar_valid;
+  logic         cpl_ar_ready = 1'b0;
+  nv_axi_a_t    cpl_ar;
+  logic         cpl_r_valid = 1'b0;
+  logic         cpl_r_ready;
+  nv_axi_r_t    cpl_r = '0;
+  logic         cpl_aw_valid;
+  logic         cpl_aw_ready = 1'b0;
+  nv_axi_a_t    cpl_aw;
+  logic         cpl_w_valid;
+  logic         cpl_w_ready = 1'b0;
+  nv_axi_w_t    cpl_w;
+  logic         cpl_b_valid = 1'b0;
+  logic         cpl_b_ready;
+  nv_axi_b_t    cpl_b = '0;
+  logic         cnt_overrun;
+  logic         cnt_axi_error;
+
+  nv_host_cmpl #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .cq_setup_valid (cq_setup_valid),
+      .cq_setup       (cq_setup),
+      .cq_db_valid    (cq_db_valid),
+      .cq_db_cqn      (cq_db_cqn),
+      .cq_db_ci       (cq_db_ci),
+      .cq_stat_cqn    (cq_stat_cqn),
+      .cq_stat_overrun(cq_stat_overrun),
+      .cq_stat_pi     (cq_stat_pi),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job            (job),
+      .done_valid     (done_valid),
+      .done           (done),
+      .err_valid      (err_valid),
+      .err_qpn        (err_qpn),
+      .cpl_ar_valid   (cpl_ar_valid),
+      .cpl_ar_ready   (cpl_ar_ready),
+      .cpl_ar         (cpl_ar),
+      .cpl_r_valid    (cpl_r_valid),
+      .cpl_r_ready    (cpl_r_ready),
+      .cpl_r          (cpl_r),
+      .cpl_aw_valid   (cpl_aw_valid),
+      .cpl_aw_ready   (cpl_aw_ready),
+      .cpl_aw         (cpl_aw),
+      .cpl_w_valid    (cpl_w_valid),
+      .cpl_w_ready    (cpl_w_ready),
+      .cpl_w          (cpl_w),
+      .cpl_b_valid    (cpl_b_valid),
+      .cpl_b_ready    (cpl_b_ready),
+      .cpl_b          (cpl_b),
+      .cnt_overrun    (cnt_overrun),
+      .cnt_axi_error  (cnt_axi_error)
+  );
+
+  // TEST KNOBS
+  int pct_job = 50;  // chance a new job is offered in a cycle
+  int pct_ar_ready = 70;
+  int pct_aw_ready = 70;
+  int pct_w_ready = 70;
+  int pct_r_valid = 80;
+  int pct_b_valid = 80;
+  int pct_read_err = 3;
+  int pct_write_err = 3;
+  int pct_consume = 30;
+  int lat_min = 4;
+  int lat_max = 60;
+  int reg_gap_min = 0;  // idle cycles between register writes
+  int reg_gap_max = 2;
+  bit gen_enable = 1'b0;
+  int hot_count = TB_CQS;  // jobs go to the first hot_count entries of mix
+  int mix[TB_CQS];  // test CQ index order for job targets
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // HOST MEMORY
+  logic [7:0] mem[logic [63:0]];
+
+  function automatic logic [7:0] mem_byte(input logic [63:0] addr);
+    return mem.exists(addr) ? mem[addr] : 8'h00;
+  endfunction
+
+  // CQ RING MODEL
+  // The design checks a job against the consumer index in the order it
+  // takes jobs and register writes: a job taken at a clock edge goes before
+  // a setup or doorbell presented in the cycle that ends at that edge.
+  cqn_t tb_cqn[TB_CQS] = '{8'd0, 8'd1, 8'd7, 8'd100, 8'd200, 8'd255};
+  logic [63:0] m_base[TB_CQS];
+  int m_size_log[TB_CQS];
+  logic [15:0] m_pi[TB_CQS];
+  logic [15:0] m_ci[TB_CQS];
+  bit m_overrun[TB_CQS];
+  logic [15:0] sw_ci[TB_CQS];  // consumer position of the software model
+  int ring_q[TB_CQS][$];  // entries produced and not yet consumed
+  int ring_gen = 0;  // fresh ring bases, never reused
+
+  function automatic int cq_index(input cqn_t cqn);
+    for (int i = 0; i < TB_CQS; i++) begin
+      if (tb_cqn[i] == cqn) return i;
+    end
+    return -1;
+  endfunction
+
+  // JOB RECORDS
+  nv_cpl_job_t        rec_job             [MAX_JOBS];
+  logic        [63:0] rec_wrid            [MAX_JOBS];
+  logic        [31:0] rec_len             [MAX_JOBS];
+  bit                 rec_drop            [MAX_JOBS];
+  logic        [63:0] rec_slot            [MAX_JOBS];  // byte address of the entry
+  bit                 rec_phase           [MAX_JOBS];
+  bit                 rec_rerr            [MAX_JOBS];
+  bit                 rec_werr            [MAX_JOBS];
+  bit                 rec_acked           [MAX_JOBS];
+  bit                 rec_done            [MAX_JOBS];
+  int                 jobs_made = 0;
+  int                 jobs_taken = 0;
+  int                 jobs_done = 0;
+  int                 exp_read_q          [       $];
+  int                 exp_write_q         [       $];
+  int                 exp_done_q          [       $];
+  int                 exp_overruns = 0;
+  int                 exp_axi_errors = 0;
+  int                 seen_overruns = 0;
+  int                 seen_axi_errors = 0;
+  int                 drops = 0;
+  int                 wraps_seen = 0;
+
+  // Expected entry, byte i in bits 8i+7:8i
+  function automatic logic [255:0] expected_entry(input int n);
+    logic [255:0] e;
+    logic [ 63:0] wr_id;
+    logic [ 31:0] count;
+    logic [  7:0] status;
+    wr_id  = rec_rerr[n] ? 64'd0 : rec_wrid[n];
+    count  = rec_job[n].bytes_from_wqe ? (rec_rerr[n] ? 32'd0 : rec_len[n]) : rec_job[n].bytes;
+    status = rec_rerr[n] ? 8'd3 : 8'(rec_job[n].status);
+    e      = '0;
+    for (int i = 0; i < 8; i++) e[8*i+:8] = wr_id[8*i+:8];
+    for (int i = 0; i < 4; i++) e[8*(8+i)+:8] = count[8*i+:8];
+    e[8*12+:8] = rec_job[n].idx[7:0];
+    e[8*13+:8] = rec_job[n].idx[15:8];
+    e[8*14+:8] = rec_job[n].qpn[7:0];
+    e[8*15+:8] = 8'(rec_job[n].qpn[11:8]);
+    e[8*16+:8] = status;
+    e[8*17+:8] = 8'(rec_job[n].is_recv);
+    e[8*31+:8] = 8'(rec_phase[n]);
+    return e;
+  endfunction
+
+  function automatic nv_cpl_job_t make_job(input int n);
+    nv_cpl_job_t j;
+    logic [63:0] wqe;
+    logic [63:0] wr_id;
+    logic [31:0] length;
+    j.qpn            = qpn_t'($urandom);
+    j.cqn            = tb_cqn[mix[$urandom_range(hot_count-1, 0)]];
+    j.is_recv        = 1'($urandom);
+    j.idx            = idx_t'($urandom);
+    wqe              = WQE_REGION + 64'(n) * 64;
+    j.wqe_addr       = wqe;
+    j.bytes          = $urandom;
+    j.bytes_from_wqe = 1'($urandom);
+    j.status         = nv_status_e'($urandom_range(4, 0));
+    wr_id            = {$urandom, $urandom};
+    length           = $urandom;
+    rec_wrid[n]      = wr_id;
+    rec_len[n]       = length;
+    for (int i = 0; i < 64; i++) mem[wqe+64'(i)] = 8'($urandom);
+    for (int i = 0; i < 8; i++) mem[wqe+64'(i)] = wr_id[8*i+:8];
+    for (int i = 0; i < 4; i++) mem[wqe+64'(16+i)] = length[8*i+:8];
+    return j;
+  endfunction
+
+  task automatic model_take_job(input nv_cpl_job_t j);
+    int          n;
+    int          c;
+    logic [15:0] used;
+    logic [15:0] mask;
+    n = jobs_taken++;
+    c = cq_index(j.cqn);
+    if (j !== rec_job[n]) fail("job taken differs from job offered");
+    mask = 16'((32'd1 << m_size_log[c]) - 1);
+    used = m_pi[c] - m_ci[c];
+    rec_drop[n] = (32'(used) == (32'd1 << m_size_log[c]));
+    exp_done_q.push_back(n);
+    if (rec_drop[n]) begin
+      m_overrun[c] = 1'b1;
+      exp_overruns++;
+      drops++;
+    end else begin
+      rec_slot[n]  = m_base[c] + 64'(m_pi[c] & mask) * 32;
+      rec_phase[n] = !m_pi[c][m_size_log[c]];
+      if (!rec_phase[n]) wraps_seen++;
+      m_pi[c] = m_pi[c] + 1'b1;
+      exp_read_q.push_back(n);
+      exp_write_q.push_back(n);
+      ring_q[c].push_back(n);
+    end
+  endtask
+
+  // REGISTER WRITES
+  typedef struct {
+    bit          setup;
+    int          c;
+    logic [63:0] base;
+    int          size_log;
+    logic [15:0] ci;
+  } reg_write_t;
+
+  reg_write_t reg_q       [$];
+  int         reg_gap = 0;
+
+  task automatic model_register(input reg_write_t r);
+    if (r.setup) begin
+      m_base[r.c]     = r.base;
+      m_size_log[r.c] = r.size_log;
+      m_pi[r.c]       = '0;
+      m_ci[r.c]       = '0;
+      m_overrun[r.c]  = 1'b0;
+      sw_ci[r.c]      = '0;
+    end else begin
+      m_ci[r.c] = r.ci;
+    end
+  endtask
+
+  function automatic reg_write_t setup_write(input int c, input int size_log);
+    reg_write_t r;
+    ring_gen++;
+    r.setup    = 1'b1;
+    r.c        = c;
+    r.size_log = size_log;
+    // Low bits of an aligned base are zero; random high bits exercise the adder
+    r.base     = RING_REGION + (64'(ring_gen) << 24) + (64'($urandom_range(255, 0)) << 36);
+    r.ci       = '0;
+    return r;
+  endfunction
+
+  // JOBS AND REGISTERS DRIVER
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (job_valid && job_ready) begin
+        model_take_job(job);
+      end
+      if (cq_setup_valid || cq_db_valid) begin
+        model_register(reg_q.pop_front());
+      end
+
+      if (!job_valid || job_ready) begin
+        if (gen_enable && ($urandom_range(99, 0) < pct_job) && (jobs_made < MAX_JOBS)) begin
+          rec_job[jobs_made] = make_job(jobs_made);
+          job       <= rec_job[jobs_made];
+          job_valid <= 1'b1;
+          jobs_made++;
+        end else begin
+          job_valid <= 1'b0;
+          job <= nv_cpl_job_t'($bits(
+              nv_cpl_job_t
+          )'({
+            $urandom, $urandom, $urandom, $urandom, $urandom
+          }));
+        end
+      end
+
+      cq_setup_valid <= 1'b0;
+      cq_db_valid    <= 1'b0;
+      if (reg_gap > 0) begin
+        reg_gap--;
+      end else if (reg_q.size() > 0) begin
+        if (reg_q[0].setup) begin
+          cq_setup_valid    <= 1'b1;
+          cq_setup.cqn      <= tb_cqn[reg_q[0].c];
+          cq_setup.base     <= reg_q[0].base;
+          cq_setup.size_log <= 4'(reg_q[0].size_log);
+        end else begin
+          cq_db_valid <= 1'b1;
+          cq_db_cqn   <= tb_cqn[reg_q[0].c];
+          cq_db_ci    <= reg_q[0].ci;
+        end
+        reg_gap = $urandom_range(reg_gap_max, reg_gap_min);
+      end
+    end
+  end
+
+  // SOFTWARE CONSUMER
+  // Entries are read from memory once their done is seen, then returned by
+  // doorbell. A failed write leaves the slot as it was.
+  logic [255:0] slot_image[logic [63:0]];
+
+  task automatic consume(input int c, input int count);
+    int           n;
+    logic [255:0] want;
+    logic [255:0] got;
+    for (int k = 0; k < count; k++) begin
+      n = ring_q[c].pop_front();
+      for (int i = 0; i < 32; i++) got[8*i+:8] = mem_byte(rec_slot[n] + 64'(i));
+      want = rec_werr[n] ? (slot_image.exists(rec_slot[n]) ? slot_image[rec_slot[n]] : '0) :
+          expected_entry(n);
+      if (got !== want) begin
+        fail($sformatf(
+             "CQ %0d entry %0d at %h: memory %h, expected %h",
+             tb_cqn[c],
+             sw_ci[c],
+             rec_slot[n],
+             got,
+             want
+             ));
+      end
+      sw_ci[c] = sw_ci[c] + 1'b1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    int c;
+    int ready_count;
+    if (rst_n && init_done && ($urandom_range(99, 0) < pct_consume)) begin
+      c = $urandom_range(TB_CQS - 1, 0);
+      ready_count = 0;
+      while (ready_count < ring_q[c].size() && rec_done[ring_q[c][ready_count]]) begin
+        ready_count++;
+      end
+      if (ready_count > 0) begin
+        consume(c, $urandom_range(ready_count, 1));
+        reg_q.push_back('{setup: 1'b0, c: c, base: '0, size_log: 0, ci: sw_ci[c]});
+      end
+    end
+  end
+
+  // DONE AND COUNTERS
+  always @(posedge clk) begin
+    int n;
+    if (rst_n) begin
+      if (cnt_overrun) seen_overruns++;
+      if (cnt_axi_error) seen_axi_errors++;
+      if (err_valid && !done_valid) fail("err without done");
+      if (done_valid) begin
+        if (exp_done_q.size() == 0) begin
+          fail("done with no job outstanding");
+        end else begin
+          n = exp_done_q.pop_front();
+          if (done !== rec_job[n]) fail($sformatf("done for job %0d differs", n));
+          if (!rec_drop[n] && !rec_acked[n]) fail($sformatf("done for job %0d before its B", n));
+          if (err_valid !== (!rec_drop[n] && (rec_rerr[n] || rec_werr[n]))) begin
+            fail($sformatf("err_valid %0b for job %0d", err_valid, n));
+          end
+          if (err_valid && err_qpn !== rec_job[n].qpn) fail("err_qpn");
+          rec_done[n] = 1'b1;
+          jobs_done++;
+        end
+      end
+    end
+  end
+
+  // HOST MEMORY PORT
+  typedef struct {
+    int     n;
+    longint due;
+  } resp_t;
+
+  resp_t     read_q            [$];
+  resp_t     b_q               [$];
+  nv_axi_a_t aw_q              [$];
+  nv_axi_w_t w_q               [$];
+  longint    last_read_due = 0;
+  longint    last_b_due = 0;
+  int        reads_taken = 0;
+  int        writes_taken = 0;
+
+  function automatic longint due_after(input longint previous);
+    longint due;
+    due = cycle + longint'($urandom_range(lat_max, lat_min));
+    return (due > previous) ? due : previous + 1;
+  endfunction
+
+  task automatic check_write(input nv_axi_a_t aw, input nv_axi_w_t w);
+    int                n;
+    int                lane;
+    logic [KEEP_W-1:0] strb;
+    logic [     255:0] want;
+    logic [      63:0] line;
+    if (exp_write_q.size() == 0) begin
+      fail("write with no entry outstanding");
+      return;
+    end
+    n    = exp_write_q.pop_front();
+    line = rec_slot[n] & ~64'h7F;
+    lane = int'(rec_slot[n][6:5]);
+    strb = KEEP_W'(32'hFFFF_FFFF) << (32 * lane);
+    want = expected_entry(n);
+    if (aw.id !== ID_WRITE || aw.len !== 8'd0) fail("AW id or length");
+    if (aw.addr !== line) fail($sformatf("job %0d AW address %h, expected %h", n, aw.addr, line));
+    if (w.last !== 1'b1) fail("W last");
+    if (w.strb !== strb) fail($sformatf("job %0d WSTRB %h, expected %h", n, w.strb, strb));
+    if (w.data[256*lane+:256] !== want) begin
+      fail($sformatf("job %0d entry %h, expected %h", n, w.data[256*lane+:256], want));
+    end
+    rec_werr[n] = ($urandom_range(99, 0) < pct_write_err);
+    if (rec_werr[n]) begin
+      exp_axi_errors++;
+    end else begin
+      for (int i = 0; i < KEEP_W; i++) begin
+        if (w.strb[i]) mem[line+64'(i)] = w.data[8*i+:8];
+      end
+      slot_image[rec_slot[n]] = want;
+    end
+    b_q.push_back('{n: n, due: due_after(last_b_due)});
+    last_b_due = b_q[$].due;
+    writes_taken++;
+  endtask
+
+  always @(posedge clk) begin
+    int          n;
+    logic [63:0] line;
+    if (rst_n) begin
+      // Handshakes that ended at this edge
+      if (cpl_r_valid && !cpl_r_ready) fail("cpl_r_ready low");
+      if (cpl_b_valid && !cpl_b_ready) fail("cpl_b_ready low");
+      if (cpl_b_valid) begin
+        rec_acked[b_q[0].n] = 1'b1;
+        void'(b_q.pop_front());
+      end
+      if (cpl_r_valid) begin
+        void'(read_q.pop_front());
+      end
+      if (cpl_ar_valid && cpl_ar_ready) begin
+        if (exp_read_q.size() == 0) begin
+          fail("read with no job outstanding");
+        end else begin
+          n = exp_read_q.pop_front();
+          if (cpl_ar.id !== ID_READ || cpl_ar.len !== 8'd0) fail("AR id or length");
+          if (cpl_ar.addr !== (rec_job[n].wqe_addr & ~64'h7F)) begin
+            fail($sformatf("job %0d AR address %h", n, cpl_ar.addr));
+          end
+          read_q.push_back('{n: n, due: due_after(last_read_due)});
+          last_read_due = read_q[$].due;
+          reads_taken++;
+        end
+      end
+      if (cpl_aw_valid && cpl_aw_ready) aw_q.push_back(cpl_aw);
+      if (cpl_w_valid && cpl_w_ready) w_q.push_back(cpl_w);
+      while (aw_q.size() > 0 && w_q.size() > 0) begin
+        check_write(aw_q.pop_front(), w_q.pop_front());
+      end
+
+      // Next cycle
+      cpl_ar_ready <= ($urandom_range(99, 0) < pct_ar_ready);
+      cpl_aw_ready <= ($urandom_range(99, 0) < pct_aw_ready);
+      cpl_w_ready  <= ($urandom_range(99, 0) < pct_w_ready);
+
+      cpl_r_valid  <= 1'b0;
+      cpl_r        <= '0;
+      if (read_q.size() > 0 && read_q[0].due <= cycle && ($urandom_range(
+              99, 0
+          ) < pct_r_valid)) begin
+        n    = read_q[0].n;
+        line = rec_job[n].wqe_addr & ~64'h7F;
+        rec_rerr[n] = ($urandom_range(99, 0) < pct_read_err);
+        cpl_r_valid <= 1'b1;
+        cpl_r.id    <= ID_READ;
+        cpl_r.last  <= 1'b1;
+        if (rec_rerr[n]) begin
+          exp_axi_errors++;
+          cpl_r.resp <= RESP_SLVERR;
+          cpl_r.data <= {32{$urandom}};
+        end else begin
+          cpl_r.resp <= AXI_OKAY;
+          for (int i = 0; i < KEEP_W; i++) cpl_r.data[8*i+:8] <= mem_byte(line + 64'(i));
+        end
+      end
+
+      cpl_b_valid <= 1'b0;
+      cpl_b       <= '0;
+      if (b_q.size() > 0 && b_q[0].due <= cycle && ($urandom_range(99, 0) < pct_b_valid)) begin
+        cpl_b_valid <= 1'b1;
+        cpl_b.id    <= ID_WRITE;
+        cpl_b.resp  <= rec_werr[b_q[0].n] ? RESP_SLVERR : AXI_OKAY;
+      end
+    end
+  end
+
+  // PHASES
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Stop new jobs, let every job finish and the consumer return every entry.
+  task automatic quiesce();
+    int saved_consume;
+    gen_enable = 1'b0;
+    saved_consume = pct_consume;
+    pct_consume = 100;
+    wait_cycles(2);
+    while (job_valid || exp_done_q.size() > 0 || reg_q.size() > 0 ||
+           cq_db_valid || cq_setup_valid || (ring_q[0].size() + ring_q[1].size() +
+           ring_q[2].size() + ring_q[3].size() + ring_q[4].size() + ring_q[5].size()) > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(4);
+    pct_consume = saved_consume;
+  endtask
+
+  task automatic check_stat(input cqn_t cqn, input logic [15:0] pi, input bit overrun);
+    @(posedge clk);
+    cq_stat_cqn <= cqn;
+    @(posedge clk);
+    @(posedge clk);
+    if (cq_stat_pi !== pi || cq_stat_overrun !== overrun) begin
+      fail($sformatf(
+           "CQ_STAT of CQ %0d: pi %0d overrun %0b, expected %0d %0b",
+           cqn,
+           cq_stat_pi,
+           cq_stat_overrun,
+           pi,
+           overrun
+           ));
+    end
+  endtask
+
+  task automatic check_all_stat();
+    for (int c = 0; c < TB_CQS; c++) check_stat(tb_cqn[c], m_pi[c], m_overrun[c]);
+    check_stat(8'd2, 16'd0, 1'b0);
+    check_stat(8'd254, 16'd0, 1'b0);
+  endtask
+
+  task automatic shuffle_mix();
+    int pick;
+    int held;
+    for (int i = TB_CQS - 1; i > 0; i--) begin
+      pick = $urandom_range(i, 0);
+      held = mix[i];
+      mix[i] = mix[pick];
+      mix[pick] = held;
+    end
+  endtask
+
+  task automatic run_round(input int jobs, input int consume, input int hot);
+    int target;
+    target = jobs_made + jobs;
+    pct_consume = consume;
+    hot_count = hot;
+    shuffle_mix();
+    // A CQ outside this round's mix is set up again while traffic runs.
+    if (hot < TB_CQS) begin
+      reg_q.push_back(setup_write(mix[TB_CQS-1], $urandom_range(5, 1)));
+    end
+    gen_enable = 1'b1;
+    while (jobs_made < target) @(posedge clk);
+    quiesce();
+    check_all_stat();
+  endtask
+
+  int     seed = 1;
+  longint start_cycle;
+  int     start_jobs;
+  int     rate_jobs;
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+      process::self().srandom(seed);
+    end
+    $display("seed %0d", seed);
+    for (int c = 0; c < TB_CQS; c++) begin
+      mix[c] = c;
+      m_pi[c] = '0;
+      m_ci[c] = '0;
+      sw_ci[c] = '0;
+      m_overrun[c] = 1'b0;
+      m_size_log[c] = 1;
+      m_base[c] = '0;
+    end
+
+    // Reset and sweep
+    wait_cycles(3);
+    rst_n = 1'b1;
+    if (job_ready) fail("job_ready before init_done");
+    wait_cycles(NUM_CQ + 4);
+    if (!init_done) fail("init_done not set after the sweep");
+    check_stat(8'd0, 16'd0, 1'b0);
+    check_stat(8'd255, 16'd0, 1'b0);
+
+    // Small rings wrap often, the largest checks the top size
+    reg_q.push_back(setup_write(0, 1));
+    reg_q.push_back(setup_write(1, 2));
+    reg_q.push_back(setup_write(2, 3));
+    reg_q.push_back(setup_write(3, 4));
+    reg_q.push_back(setup_write(4, 6));
+    reg_q.push_back(setup_write(5, 15));
+    while (reg_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+
+    // Random rounds: full mix, hot single CQ, slow consumer, re-setup
+    run_round(600, 40, TB_CQS);
+    run_round(400, 60, 1);
+    run_round(600, 5, 3);
+    run_round(600, 20, 2);
+    for (int c = 0; c < TB_CQS - 1; c++) begin
+      reg_q.push_back(setup_write(c, $urandom_range(4, 1)));
+    end
+    quiesce();
+    check_all_stat();
+    run_round(800, 30, TB_CQS - 1);
+    run_round(400, 10, 1);
+
+    // Throughput with no backpressure and no errors
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    pct_r_valid = 100;
+    pct_b_valid = 100;
+    pct_read_err = 0;
+    pct_write_err = 0;
+    lat_min = 40;
+    lat_max = 40;
+    pct_job = 100;
+    // A register write takes a few cycles on the register port
+    reg_gap_min = 3;
+    reg_gap_max = 3;
+    for (int c = 0; c < TB_CQS; c++) begin
+      reg_q.push_back(setup_write(c, 15));
+    end
+    quiesce();
+    hot_count   = TB_CQS;
+    pct_consume = 100;
+    start_jobs  = jobs_done;
+    gen_enable  = 1'b1;
+    wait_cycles(200);
+    start_cycle = cycle;
+    start_jobs  = jobs_done;
+    wait_cycles(1000);
+    rate_jobs = jobs_done - start_jobs;
+    $display("throughput: %0d completions in %0d cycles", rate_jobs, cycle - start_cycle);
+    if (rate_jobs * 2 < int'(cycle - start_cycle)) begin
+      fail("fewer than one completion every two cycles");
+    end
+    quiesce();
+    check_all_stat();
+
+    // Totals
+    wait_cycles(4);
+    if (jobs_done != jobs_taken || jobs_taken != jobs_made) fail("jobs lost");
+    if (exp_read_q.size() != 0 || exp_write_q.size() != 0) fail("bus transfers missing");
+    if (seen_overruns != exp_overruns) begin
+      fail($sformatf("overrun pulses %0d, expected %0d", seen_overruns, exp_overruns));
+    end
+    if (seen_axi_errors != exp_axi_errors) begin
+      fail($sformatf("AXI error pulses %0d, expected %0d", seen_axi_errors, exp_axi_errors));
+    end
+    if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0) begin
+      fail("stimulus missed drops, wraps or errors");
+    end
+    $display(
+        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, reads %0d, writes %0d",
+        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, reads_taken, writes_taken);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

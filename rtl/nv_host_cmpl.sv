@@ -1,0 +1,759 @@
+// Completion writer: CQ ring state and in-order completion entry writes
+module nv_host_cmpl
+  import nv_pkg::*;
+#(
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
+    parameter type job_t = nv_cpl_job_t,
+    parameter type setup_t = nv_cq_setup_t,
+    parameter type a_t = nv_axi_a_t,
+    parameter type w_t = nv_axi_w_t,
+    parameter type b_t = nv_axi_b_t,
+    parameter type r_t = nv_axi_r_t
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // Register side
+    input  logic   cq_setup_valid,
+    input  setup_t cq_setup,
+    input  logic   cq_db_valid,
+    input  cqn_t   cq_db_cqn,
+    input  idx_t   cq_db_ci,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // High bits are unused when num_cq is below 256, and such a CQ aliases.
+    input  cqn_t   cq_stat_cqn,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic   cq_stat_overrun,
+    output idx_t   cq_stat_pi,
+
+    // Jobs
+    input  logic job_valid,
+    output logic job_ready,
+    input  job_t job,
+    output logic done_valid,
+    output job_t done,
+    output logic err_valid,
+    output qpn_t err_qpn,
+
+    // AXI
+    output logic cpl_ar_valid,
+    input  logic cpl_ar_ready,
+    output a_t   cpl_ar,
+    input  logic cpl_r_valid,
+    output logic cpl_r_ready,
+    input  r_t   cpl_r,
+    output logic cpl_aw_valid,
+    input  logic cpl_aw_ready,
+    output a_t   cpl_aw,
+    output logic cpl_w_valid,
+    input  logic cpl_w_ready,
+    output w_t   cpl_w,
+    input  logic cpl_b_valid,
+    output logic cpl_b_ready,
+    input  b_t   cpl_b,
+
+    // Counters
+    output logic cnt_overrun,
+    output logic cnt_axi_error
+);
+
+  localparam int unsigned NUM_CQ = CFG.num_cq;
+  localparam int unsigned CQ_AW = (NUM_CQ > 1) ? $clog2(NUM_CQ) : 1;
+  localparam int unsigned TRK_DEPTH = 128;  // jobs between admission and done
+  localparam int unsigned TRK_AW = $clog2(TRK_DEPTH);
+  localparam int unsigned TRK_PW = TRK_AW + 1;  // tracker pointer with wrap bit
+  localparam int unsigned RING_LOG_W = 4;
+  localparam int unsigned SLOT_IDX_W = 15;  // slot in the largest ring
+  localparam int unsigned CQE_LOG = 5;
+  localparam int unsigned CQE_W = 256;
+  localparam int unsigned CQE_LANES = DATA_W / CQE_W;
+  localparam int unsigned LANE_W = $clog2(CQE_LANES);
+  localparam int unsigned CQE_BYTES = CQE_W / 8;
+  localparam int unsigned SLOT_ADDR_W = ADDR_W - CQE_LOG;
+  localparam int unsigned LINE_W = ADDR_W - BEAT_LOG;
+  localparam int unsigned WQE_LOG = 6;
+  localparam int unsigned WQE_ADDR_W = ADDR_W - WQE_LOG;
+  localparam int unsigned WQE_BITS = 512;
+  localparam int unsigned WRID_W = 64;
+  localparam int unsigned WQE_LEN_BIT = 128;  // bytes 16 to 19 of the work entry
+
+  typedef logic [TRK_PW-1:0] trk_ptr_t;
+
+  typedef enum logic [1:0] {
+    CQ_OP_JOB = 2'd0,
+    CQ_OP_SETUP = 2'd1,
+    CQ_OP_DOORBELL = 2'd2
+  } cq_op_e;
+
+  typedef struct packed {
+    logic [SLOT_ADDR_W-1:0] base;
+    logic [RING_LOG_W-1:0]  size_log;
+    idx_t                   pi;
+    idx_t                   ci;
+    logic                   overrun;
+  } cq_state_t;
+
+  typedef struct packed {
+    logic overrun;
+    idx_t pi;
+  } cq_stat_t;
+
+  // Per job fields the entry write needs
+  typedef struct packed {
+    logic [SLOT_ADDR_W-1:0] slot_addr;
+    logic                   phase;
+    qpn_t                   qpn;
+    idx_t                   idx;
+    logic                   is_recv;
+    nv_status_e             status;
+    len_t                   bytes;
+    logic                   bytes_from_wqe;
+  } trk_cqe_t;
+
+  typedef struct packed {
+    logic              err;
+    len_t              length;
+    logic [WRID_W-1:0] wr_id;
+  } rd_result_t;
+
+  // Completion entry, byte 0 in the low bits
+  typedef struct packed {
+    logic [6:0]        pad_phase;
+    logic              phase;
+    logic [103:0]      zero;
+    logic [6:0]        pad_recv;
+    logic              is_recv;
+    logic [4:0]        pad_status;
+    nv_status_e        status;
+    logic [15-QPN_W:0] pad_qpn;
+    qpn_t              qpn;
+    idx_t              idx;
+    len_t              bytes;
+    logic [WRID_W-1:0] wr_id;
+  } cqe_t;
+
+  // RESET SWEEP
+  logic [CQ_AW-1:0] sweep_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_addr <= '0;
+      init_done  <= 1'b0;
+    end else if (!init_done) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (32'(sweep_addr) == NUM_CQ - 1) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // REGISTER COMMANDS
+  // Setup and doorbell come from register writes, one at a time, and have
+  // no ready. They are held one cycle and take the front of the pipeline
+  // ahead of any job.
+  logic                   cmd_valid;
+  logic                   cmd_setup;
+  cqn_t                   cmd_cqn;
+  logic [SLOT_ADDR_W-1:0] cmd_base;
+  logic [ RING_LOG_W-1:0] cmd_size_log;
+  idx_t                   cmd_ci;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else begin
+      cmd_valid <= cq_setup_valid || cq_db_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cq_setup_valid) begin
+      cmd_setup    <= 1'b1;
+      cmd_cqn      <= cq_setup.cqn;
+      cmd_base     <= cq_setup.base[ADDR_W-1:CQE_LOG];
+      cmd_size_log <= cq_setup.size_log;
+    end else if (cq_db_valid) begin
+      cmd_setup <= 1'b0;
+      cmd_cqn   <= cq_db_cqn;
+      cmd_ci    <= cq_db_ci;
+    end
+  end
+
+  // S0: ADMIT AND READ CQ STATE
+  logic            s0_cmd;
+  logic            s0_job;
+  logic            s0_valid;
+  cqn_t            s0_cqn;
+  logic [TRK_PW:0] inflight;  // admitted jobs not yet done
+  logic            trk_free;
+
+  assign trk_free  = (32'(inflight) < TRK_DEPTH);
+  assign job_ready = init_done && !cmd_valid && trk_free;
+  assign s0_cmd    = cmd_valid && init_done;
+  assign s0_job    = job_valid && job_ready;
+  assign s0_valid  = s0_cmd || s0_job;
+  assign s0_cqn    = s0_cmd ? cmd_cqn : job.cqn;
+
+  logic                     s1_valid;
+  cq_op_e                   s1_op;
+  cqn_t                     s1_cqn;
+  logic                     s1_fwd;  // previous op wrote this CQ
+  job_t                     s1_job;
+  logic   [SLOT_ADDR_W-1:0] s1_base;
+  logic   [ RING_LOG_W-1:0] s1_size_log;
+  idx_t                     s1_ci;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_fwd   <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid;
+      s1_fwd   <= s0_valid && s1_valid && (s1_cqn == s0_cqn);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_cqn      <= s0_cqn;
+      s1_job      <= job;
+      s1_base     <= cmd_base;
+      s1_size_log <= cmd_size_log;
+      s1_ci       <= cmd_ci;
+      if (!s0_cmd) begin
+        s1_op <= CQ_OP_JOB;
+      end else if (cmd_setup) begin
+        s1_op <= CQ_OP_SETUP;
+      end else begin
+        s1_op <= CQ_OP_DOORBELL;
+      end
+    end
+  end
+
+  // S1: UPDATE CQ STATE
+  // The state RAM returns the old word when the previous op writes the same
+  // CQ, so that op's result is forwarded. Back-to-back jobs on one CQ then
+  // take consecutive slots.
+  cq_state_t             st_rdata;
+  cq_state_t             fwd_state;
+  cq_state_t             s1_cur;
+  cq_state_t             s1_next;
+  idx_t                  s1_mask;
+  idx_t                  s1_used;
+  logic                  s1_full;
+  logic                  s1_drop;
+  logic                  s1_phase;
+  logic                  st_we;
+  logic      [CQ_AW-1:0] st_waddr;
+  cq_state_t             st_wdata;
+  cq_stat_t              stat_wdata;
+  cq_stat_t              stat_rdata;
+
+  assign s1_cur   = s1_fwd ? fwd_state : st_rdata;
+  assign s1_mask  = ~(IDX_W'({IDX_W{1'b1}}) << s1_cur.size_log);
+  assign s1_used  = s1_cur.pi - s1_cur.ci;
+  assign s1_full  = (s1_used > s1_mask);
+  assign s1_phase = !s1_cur.pi[s1_cur.size_log];
+  assign s1_drop  = (s1_op == CQ_OP_JOB) && s1_full;
+
+  always_comb begin
+    s1_next = s1_cur;
+    unique case (s1_op)
+      CQ_OP_SETUP: begin
+        s1_next.base     = s1_base;
+        s1_next.size_log = s1_size_log;
+        s1_next.pi       = '0;
+        s1_next.ci       = '0;
+        s1_next.overrun  = 1'b0;
+      end
+      CQ_OP_DOORBELL: begin
+        s1_next.ci = s1_ci;
+      end
+      default: begin
+        if (s1_full) begin
+          s1_next.overrun = 1'b1;
+        end else begin
+          s1_next.pi = s1_cur.pi + 1'b1;
+        end
+      end
+    endcase
+  end
+
+  assign st_we              = s1_valid || !init_done;
+  assign st_waddr           = init_done ? s1_cqn[CQ_AW-1:0] : sweep_addr;
+  assign st_wdata           = init_done ? s1_next : '0;
+  assign stat_wdata.overrun = st_wdata.overrun;
+  assign stat_wdata.pi      = st_wdata.pi;
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      fwd_state <= s1_next;
+    end
+  end
+
+  nv_ram_1r1w #(
+      .DEPTH(NUM_CQ),
+      .WIDTH($bits(cq_state_t))
+  ) u_state (
+      .clk  (clk),
+      .we   (st_we),
+      .waddr(st_waddr),
+      .wdata(st_wdata),
+      .re   (s0_valid),
+      .raddr(s0_cqn[CQ_AW-1:0]),
+      .rdata(st_rdata)
+  );
+
+  // Copy of the producer index and overrun flag for CQ_STAT
+  nv_ram_1r1w #(
+      .DEPTH(NUM_CQ),
+      .WIDTH($bits(cq_stat_t))
+  ) u_stat (
+      .clk  (clk),
+      .we   (st_we),
+      .waddr(st_waddr),
+      .wdata(stat_wdata),
+      .re   (1'b1),
+      .raddr(cq_stat_cqn[CQ_AW-1:0]),
+      .rdata(stat_rdata)
+  );
+
+  assign cq_stat_overrun = stat_rdata.overrun;
+  assign cq_stat_pi      = stat_rdata.pi;
+
+  // S2: SLOT ADDRESS AND TRACKER ALLOCATION
+  logic                       s2_valid;
+  logic                       s2_drop;
+  logic                       s2_phase;
+  logic     [ SLOT_IDX_W-1:0] s2_slot;
+  logic     [SLOT_ADDR_W-1:0] s2_base;
+  job_t                       s2_job;
+  trk_cqe_t                   s2_cqe;
+  trk_ptr_t                   tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid && (s1_op == CQ_OP_JOB);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_drop  <= s1_drop;
+      s2_phase <= s1_phase;
+      s2_slot  <= SLOT_IDX_W'(s1_cur.pi & s1_mask);
+      s2_base  <= s1_cur.base;
+      s2_job   <= s1_job;
+    end
+  end
+
+  always_comb begin
+    s2_cqe.slot_addr      = s2_base + SLOT_ADDR_W'(s2_slot);
+    s2_cqe.phase          = s2_phase;
+    s2_cqe.qpn            = s2_job.qpn;
+    s2_cqe.idx            = s2_job.idx;
+    s2_cqe.is_recv        = s2_job.is_recv;
+    s2_cqe.status         = s2_job.status;
+    s2_cqe.bytes          = s2_job.bytes;
+    s2_cqe.bytes_from_wqe = s2_job.bytes_from_wqe;
+  end
+
+  assign cnt_overrun = s2_valid && s2_drop;
+
+  // TRACKER
+  // Every job holds one entry from S2 until its done. Dropped entries are
+  // skipped by the read and write walkers.
+  logic                      dropped    [TRK_DEPTH];
+  logic     [WQE_ADDR_W-1:0] line_rdata;
+  trk_cqe_t                  cqe_rdata;
+  job_t                      job_rdata;
+  trk_ptr_t                  ar_ptr;
+  trk_ptr_t                  aw_ptr;
+  trk_ptr_t                  head;
+  logic                      ar_issue;
+  logic                      aw_issue;
+  logic                      done_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail <= '0;
+    end else if (s2_valid) begin
+      tail <= tail + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      dropped[tail[TRK_AW-1:0]] <= s2_drop;
+    end
+  end
+
+  nv_ram_1r1w #(
+      .DEPTH(TRK_DEPTH),
+      .WIDTH(WQE_ADDR_W)
+  ) u_trk_line (
+      .clk  (clk),
+      .we   (s2_valid),
+      .waddr(tail[TRK_AW-1:0]),
+      .wdata(s2_job.wqe_addr[ADDR_W-1:WQE_LOG]),
+      .re   (ar_issue),
+      .raddr(ar_ptr[TRK_AW-1:0]),
+      .rdata(line_rdata)
+  );
+
+  nv_ram_1r1w #(
+      .DEPTH(TRK_DEPTH),
+      .WIDTH($bits(trk_cqe_t))
+  ) u_trk_cqe (
+      .clk  (clk),
+      .we   (s2_valid),
+      .waddr(tail[TRK_AW-1:0]),
+      .wdata(s2_cqe),
+      .re   (aw_issue),
+      .raddr(aw_ptr[TRK_AW-1:0]),
+      .rdata(cqe_rdata)
+  );
+
+  nv_ram_1r1w #(
+      .DEPTH(TRK_DEPTH),
+      .WIDTH($bits(job_t))
+  ) u_trk_job (
+      .clk  (clk),
+      .we   (s2_valid),
+      .waddr(tail[TRK_AW-1:0]),
+      .wdata(s2_job),
+      .re   (done_issue),
+      .raddr(head[TRK_AW-1:0]),
+      .rdata(job_rdata)
+  );
+
+  // WR_ID READ ADDRESS
+  logic ar_pending;
+  logic ar_drop;
+  logic ar_free;
+  logic ar_out_valid;
+  trk_ptr_t rd_issued;  // reads accepted by the bus
+  logic rd_half[TRK_DEPTH];  // work entry in the upper half of its line
+
+  assign ar_pending = (ar_ptr != tail);
+  assign ar_drop    = dropped[ar_ptr[TRK_AW-1:0]];
+  assign ar_free    = !ar_out_valid || cpl_ar_ready;
+  assign ar_issue   = ar_pending && !ar_drop && ar_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_ptr       <= '0;
+      ar_out_valid <= 1'b0;
+      rd_issued    <= '0;
+    end else begin
+      if (ar_pending && (ar_drop || ar_free)) begin
+        ar_ptr <= ar_ptr + 1'b1;
+      end
+      if (ar_free) begin
+        ar_out_valid <= ar_issue;
+      end
+      if (cpl_ar_valid && cpl_ar_ready) begin
+        rd_issued <= rd_issued + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_ar_valid && cpl_ar_ready) begin
+      rd_half[rd_issued[TRK_AW-1:0]] <= line_rdata[0];
+    end
+  end
+
+  always_comb begin
+    cpl_ar      = '0;
+    cpl_ar.id   = AXI_ID_WRID_READ;
+    cpl_ar.addr = {line_rdata[WQE_ADDR_W-1:1], BEAT_LOG'(0)};
+    cpl_ar.len  = 8'd0;
+  end
+
+  assign cpl_ar_valid = ar_out_valid;
+
+  // WR_ID READ DATA
+  // Reads on one ID return in order, so results are kept in arrival order
+  // and consumed in order by the write walker. Every read owns a tracker
+  // entry, so the result store never overflows and R is never stalled.
+  logic       r_half;
+  rd_result_t r_result;
+  rd_result_t result_rdata;
+  trk_ptr_t   rd_returned;
+  trk_ptr_t   rd_used;
+
+  assign cpl_r_ready     = 1'b1;
+  assign r_half          = rd_half[rd_returned[TRK_AW-1:0]];
+  assign r_result.err    = (cpl_r.resp != AXI_OKAY);
+  assign r_result.wr_id  = cpl_r.data[(r_half?WQE_BITS : 0)+:WRID_W];
+  assign r_result.length = cpl_r.data[(r_half?WQE_BITS : 0)+WQE_LEN_BIT+:LEN_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_returned <= '0;
+    end else if (cpl_r_valid) begin
+      rd_returned <= rd_returned + 1'b1;
+    end
+  end
+
+  nv_ram_1r1w #(
+      .DEPTH(TRK_DEPTH),
+      .WIDTH($bits(rd_result_t))
+  ) u_rd_result (
+      .clk  (clk),
+      .we   (cpl_r_valid),
+      .waddr(rd_returned[TRK_AW-1:0]),
+      .wdata(r_result),
+      .re   (aw_issue),
+      .raddr(rd_used[TRK_AW-1:0]),
+      .rdata(result_rdata)
+  );
+
+  // ENTRY WRITE
+  logic              aw_pending;
+  logic              aw_drop;
+  logic              result_ready;
+  logic              build_valid;
+  logic              build_free;
+  logic              build_load;
+  logic              out_free;
+  cqe_t              build_cqe;
+  logic              aw_out_valid;
+  logic [LINE_W-1:0] aw_out_line;
+  logic              w_out_valid;
+  cqe_t              w_out_cqe;
+  logic [LANE_W-1:0] w_out_lane;
+
+  assign aw_pending   = (aw_ptr != tail);
+  assign aw_drop      = dropped[aw_ptr[TRK_AW-1:0]];
+  assign result_ready = (rd_returned != rd_used);
+  assign out_free     = (!aw_out_valid || cpl_aw_ready) && (!w_out_valid || cpl_w_ready);
+  assign build_free   = !build_valid || out_free;
+  assign build_load   = build_valid && out_free;
+  assign aw_issue     = aw_pending && !aw_drop && result_ready && build_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ptr       <= '0;
+      rd_used      <= '0;
+      build_valid  <= 1'b0;
+      aw_out_valid <= 1'b0;
+      w_out_valid  <= 1'b0;
+    end else begin
+      if (aw_issue || (aw_pending && aw_drop)) begin
+        aw_ptr <= aw_ptr + 1'b1;
+      end
+      if (aw_issue) begin
+        rd_used <= rd_used + 1'b1;
+      end
+      if (build_free) begin
+        build_valid <= aw_issue;
+      end
+      if (build_load) begin
+        aw_out_valid <= 1'b1;
+      end else if (cpl_aw_ready) begin
+        aw_out_valid <= 1'b0;
+      end
+      if (build_load) begin
+        w_out_valid <= 1'b1;
+      end else if (cpl_w_ready) begin
+        w_out_valid <= 1'b0;
+      end
+    end
+  end
+
+  // A failed read leaves wr_id and a read length at zero.
+  always_comb begin
+    build_cqe         = '0;
+    build_cqe.wr_id   = result_rdata.err ? '0 : result_rdata.wr_id;
+    build_cqe.bytes   = cqe_rdata.bytes;
+    build_cqe.idx     = cqe_rdata.idx;
+    build_cqe.qpn     = cqe_rdata.qpn;
+    build_cqe.status  = result_rdata.err ? ST_DMA_ERROR : cqe_rdata.status;
+    build_cqe.is_recv = cqe_rdata.is_recv;
+    build_cqe.phase   = cqe_rdata.phase;
+    if (cqe_rdata.bytes_from_wqe) begin
+      build_cqe.bytes = result_rdata.err ? '0 : result_rdata.length;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_load) begin
+      aw_out_line <= cqe_rdata.slot_addr[SLOT_ADDR_W-1:LANE_W];
+      w_out_cqe   <= build_cqe;
+      w_out_lane  <= cqe_rdata.slot_addr[LANE_W-1:0];
+    end
+  end
+
+  always_comb begin
+    cpl_aw      = '0;
+    cpl_aw.id   = AXI_ID_CQE_WRITE;
+    cpl_aw.addr = {aw_out_line, BEAT_LOG'(0)};
+    cpl_aw.len  = 8'd0;
+  end
+
+  always_comb begin
+    cpl_w      = '0;
+    cpl_w.data = {CQE_LANES{w_out_cqe}};
+    for (int lane = 0; lane < CQE_LANES; lane++) begin
+      cpl_w.strb[lane*CQE_BYTES+:CQE_BYTES] = {CQE_BYTES{32'(w_out_lane) == lane}};
+    end
+    cpl_w.last = 1'b1;
+  end
+
+  assign cpl_aw_valid = aw_out_valid;
+  assign cpl_w_valid  = w_out_valid;
+
+  // WRITE RESPONSES
+  logic     wr_read_err[TRK_DEPTH];  // by write order: the entry carries DMA_ERROR
+  logic     wr_resp_err[TRK_DEPTH];  // by write order: the write failed
+  trk_ptr_t wr_issued;
+  trk_ptr_t wr_acked;
+  trk_ptr_t wr_retired;
+
+  assign cpl_b_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_issued <= '0;
+      wr_acked  <= '0;
+    end else begin
+      if (build_load) begin
+        wr_issued <= wr_issued + 1'b1;
+      end
+      if (cpl_b_valid) begin
+        wr_acked <= wr_acked + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_load) begin
+      wr_read_err[wr_issued[TRK_AW-1:0]] <= result_rdata.err;
+    end
+    if (cpl_b_valid) begin
+      wr_resp_err[wr_acked[TRK_AW-1:0]] <= (cpl_b.resp != AXI_OKAY);
+    end
+  end
+
+  // DONE
+  // A job with both a read and a write error counts two responses, so the
+  // next done waits one cycle for the second counter pulse.
+  logic done_pending;
+  logic done_drop;
+  logic done_acked;
+  logic done_hold;
+  logic done_q_valid;
+  logic done_q_read_err;
+  logic done_q_write_err;
+  logic extra_err;
+
+  assign done_pending = (head != tail);
+  assign done_drop    = dropped[head[TRK_AW-1:0]];
+  assign done_acked   = (wr_acked != wr_retired);
+  assign done_hold    = done_q_valid && done_q_read_err && done_q_write_err;
+  assign done_issue   = done_pending && (done_drop || done_acked) && !done_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head             <= '0;
+      wr_retired       <= '0;
+      inflight         <= '0;
+      done_q_valid     <= 1'b0;
+      done_q_read_err  <= 1'b0;
+      done_q_write_err <= 1'b0;
+      extra_err        <= 1'b0;
+    end else begin
+      if (done_issue) begin
+        head <= head + 1'b1;
+      end
+      if (done_issue && !done_drop) begin
+        wr_retired <= wr_retired + 1'b1;
+      end
+      inflight         <= inflight + (TRK_PW + 1)'(s0_job) - (TRK_PW + 1)'(done_issue);
+      done_q_valid     <= done_issue;
+      done_q_read_err  <= done_issue && !done_drop && wr_read_err[wr_retired[TRK_AW-1:0]];
+      done_q_write_err <= done_issue && !done_drop && wr_resp_err[wr_retired[TRK_AW-1:0]];
+      extra_err        <= done_hold;
+    end
+  end
+
+  assign done_valid    = done_q_valid;
+  assign done          = job_rdata;
+  assign err_valid     = done_q_valid && (done_q_read_err || done_q_write_err);
+  assign err_qpn       = job_rdata.qpn;
+  assign cnt_axi_error = err_valid || extra_err;
+
+`ifndef SYNTHESIS
+  // Register side
+  a_cmd_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cq_setup_valid && cq_db_valid));
+  a_cmd_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_setup_valid || cq_db_valid |-> init_done);
+  a_setup_cqn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_setup_valid |-> (32'(cq_setup.cqn) < NUM_CQ) && (cq_setup.size_log != '0));
+  a_db_cqn :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_db_valid |-> 32'(cq_db_cqn) < NUM_CQ);
+
+  // Job handshake
+  a_job_cqn :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.cqn) < NUM_CQ);
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+
+  // Bus handshakes
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_ar_valid && !cpl_ar_ready |=> cpl_ar_valid && $stable(
+      cpl_ar
+  ));
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_aw_valid && !cpl_aw_ready |=> cpl_aw_valid && $stable(
+      cpl_aw
+  ));
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_w_valid && !cpl_w_ready |=> cpl_w_valid && $stable(
+      cpl_w
+  ));
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_r_valid |-> (rd_returned != rd_issued) && cpl_r.last &&
+      (cpl_r.id == AXI_ID_WRID_READ));
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_b_valid |-> (wr_acked != wr_issued) && (cpl_b.id == AXI_ID_CQE_WRITE));
+
+  // Tracker order: done, entry write, read, allocation
+  a_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight) <= TRK_DEPTH);
+  a_tail_head :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(trk_ptr_t'(tail - head)) <= TRK_DEPTH);
+  a_aw_behind_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ptr_t'(aw_ptr - head) <= trk_ptr_t'(ar_ptr - head));
+  a_ar_behind_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ptr_t'(ar_ptr - head) <= trk_ptr_t'(tail - head));
+  a_results_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(trk_ptr_t'(rd_issued - rd_used)) <= TRK_DEPTH);
+  a_writes_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(trk_ptr_t'(wr_issued - wr_retired)) <= TRK_DEPTH);
+  a_err_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> done_valid);
+  a_no_job_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s0_valid);
+`endif
+
+endmodule

@@ -106,6 +106,28 @@ The frame FIFO holds ``rx_fifo_beats`` beats. Dropped frames leave nothing in
 it. A frame accepted consumes exactly one credit, used by the RX_ACK or by
 placement's RX_DATA for that packet.
 
+Room is taken at the first beat. An ACK takes one of 8 ACK slots. A data
+frame takes one of 8 header slots and ceil((L2 + total length) / 128) beats.
+Padding beats after the IPv4 datagram are not forwarded, and ``beat.last``
+marks the datagram's last beat. A data payload over 4,096 bytes is
+malformed. DF and the reserved flag bit are not checked.
+
+.. list-table:: Parser latencies (cycles after the beat at the port)
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+   * - QP lookup
+     - first beat + 1
+   * - FIFO room decision
+     - first beat + 2
+   * - credit request
+     - last beat + 3
+   * - verdict, commit or roll back
+     - last beat + 5
+   * - counter, RX_ACK event, data header
+     - last beat + 6
+
 Receive placement
 ~~~~~~~~~~~~~~~~~
 
@@ -134,6 +156,14 @@ packets of the same QP:
   is empty after the packet, and the packet is not the last of a message.
 - A LAST or ONLY packet, accepted or LENGTH_ERROR, records the message's
   last PSN and length (offset + payload length).
+- A LENGTH_ERROR packet still consumes its PSN (its bit is set and rcv_nxt
+  moves over it), so the message reaches its completion point and completes
+  with LENGTH_ERROR. DMA_ERROR takes precedence over LENGTH_ERROR.
+- RX_COMPLETE events are merged per QP in a 32-entry queue and take the
+  cycles RX_DATA leaves free, so there can be fewer RX_COMPLETE events than
+  completions. Each carries the latest confirmed count.
+- ``rcv_init`` and ``rq_fill`` have no ready. The host interface sends at
+  most one of them a cycle on average, and placement queues 4 and 8 of them.
 
 Writes use AXI ID 0, so their responses return in order. Placement keeps an
 in-order tracking FIFO of its write bursts. When rcv_nxt passes the last PSN
@@ -259,12 +289,14 @@ Open and close
 ~~~~~~~~~~~~~~
 
 QP_CMD open initialises the context (ready, PSNs at ``snd_psn``, counts
-zero, rto = TIMEOUT_BASE, new generation), sends GI_OPEN to the generator
+zero, rto = TIMEOUT_BASE, new generation, which keeps counting across opens
+so an expiry from the previous session is stale), sends GI_OPEN to the generator
 (tx_next, tx_limit and snd_una copy at ``snd_psn``, all 16 lanes invalid, no
 pending resends), cancels the timer and requests CR_OPEN_DONE. QP_CMD flush
 marks the context not ready, sends GI_FLUSH, cancels the timer and requests
-CR_FLUSH_MARK. Any other event for a QP not ready is discarded and counted
-(PP_NOT_READY).
+CR_FLUSH_MARK, in any state, so a drain cannot hang. Any other event for a QP
+not ready or failed, SEND_WQE included, is discarded and counted
+(PP_NOT_READY). The drain writes FLUSHED for such entries.
 
 Sender
 ~~~~~~
@@ -284,9 +316,11 @@ generator sends new data up to tx_limit by itself.
 ACK. An RX_ACK with cumulative PSN c outside [snd_una, snd_nxt] is ignored
 and counted. Otherwise snd_una moves to c, the scoreboard shifts by the
 advance (cleared when the advance is 64 or more) and the SACK map is merged
-(scoreboard bit *j* + 1 from SACK bit *j*). Progress is snd_una moving or the
-confirmed count moving; it clears retries and stalls and sets rto back to
-TIMEOUT_BASE.
+(scoreboard bit *j* + 1 from SACK bit *j*). Bit 0 (snd_una itself) is
+cleared on every accepted ACK, because the cumulative PSN says it has not
+arrived. Progress is snd_una moving or the confirmed count moving. It clears
+retries and stalls and sets rto back to TIMEOUT_BASE. A confirmed count out
+of range is ignored while the rest of the ACK applies.
 
 Holes. A PSN snd_una + *j* below snd_nxt and *j* < 64, with its scoreboard
 bit clear, is resent when at least DUP_THRESH scoreboard bits above it are
@@ -326,7 +360,8 @@ current one:
   over.
 - No packet in flight but a message unconfirmed: retries counts one, rto
   doubles, GI_PROBE resends PSN snd_nxt − 1 (the receiver answers a duplicate
-  with an ACK that carries its current count), and the timer restarts.
+  with an ACK that carries its current count), and the timer restarts. A
+  probe opens no recovery round and leaves stalls as they are.
 - When retries passes RETRY_LIMIT, the context goes to failed, the timer is
   cancelled and CR_FATAL with RETRY_EXCEEDED is requested. The host interface
   then drains the QP.
@@ -370,6 +405,11 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
 - A read with an error response reports ``dma_err`` for its QP and the packet
   is not sent.
 
+Every generator instruction carries psn_b = tx_limit, psn_c = snd_una copy
+and mtu_log. PP_EVENTS counts every event, PP_TIMEOUTS every timeout of the
+current generation, PP_RETX_REQ every event whose instruction asks for a
+resend. TIMEOUT_BASE must be at least 1.
+
 Timer
 ~~~~~
 
@@ -378,7 +418,13 @@ tick and 256 slots of 256 ticks, the tick from TIMER_DIV cycles. A start
 with delay d puts the timer in the fine wheel when d < 256, else in the
 coarse wheel, from which it drops to the fine wheel on its coarse slot.
 Cancel and restart take effect at once, whatever list the timer is on. A
-timer fires in the tick of its deadline or the next. The expiry is a TIMEOUT
+timer fires in the tick of its deadline or the next, as long as one tick's
+walk (about 4 cycles plus one per expiry or cascaded timer) fits in
+TIMER_DIV cycles. A walker that falls more than 255 ticks behind drops ticks,
+so timers fire late, never early. A cancel or restart in the old deadline's
+own tick can still let that expiry out once, with the old generation, which
+the pipeline discards. The first tick comes TIMER_DIV cycles after
+``init_done``. The expiry is a TIMEOUT
 event with the generation of the start that armed it. Commands are taken one
 a cycle and never wait for expiries. Expiries leave at one a cycle while the
 event buffer takes them.

@@ -9,6 +9,7 @@ its test is run there. The fault is killed when the test fails (assertion,
 check or cycle watchdog). A build error or a wall-clock time-out is not a kill.
 """
 import argparse
+import hashlib
 import concurrent.futures as cf
 import os
 import re
@@ -75,6 +76,12 @@ def draw(args):
     rows = read_table(args.table)
     taken = {(row["file"], row["line"]) for row in rows}
     units = [item.split("=", 1) for item in args.unit]
+    # shuf reads its random bytes from a file: expand the seed text by SHA-256 in counter mode
+    source = os.path.join(args.build, "random-source")
+    os.makedirs(args.build, exist_ok=True)
+    with open(source, "wb") as handle:
+        for counter in range(4096):
+            handle.write(hashlib.sha256(("%s/%d" % (args.seed, counter)).encode()).digest())
     new_rows = []
     next_id = len(rows) + 1
     for unit, spec in units:
@@ -86,7 +93,7 @@ def draw(args):
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pool.append("%s\t%d\t%s\t%s" % (path, number, kind, op))
-        shuffled = subprocess.run(["shuf", "--random-source=" + args.random_source],
+        shuffled = subprocess.run(["shuf", "--random-source=" + source],
                                   input="\n".join(pool) + "\n", text=True,
                                   stdout=subprocess.PIPE, check=True).stdout.split("\n")
         control = [line for line in shuffled if "\tcontrol\t" in line][: (args.per_unit + 1) // 2]
@@ -192,7 +199,8 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--table", required=True)
     p_draw.add_argument("--per-unit", type=int, default=4)
-    p_draw.add_argument("--random-source", required=True, help="file whose bytes seed shuf")
+    p_draw.add_argument("--seed", required=True, help="text that seeds the draw")
+    p_draw.add_argument("--build", default="build/mutants")
     p_draw.add_argument("--unit", action="append", required=True,
                         help="unit=test:file[,file...]")
     p_run = sub.add_parser("run")

@@ -1,0 +1,1371 @@
+// Unit testbench of the packet generator
+module tb_pktgen;
+
+  import nv_pkg::*;
+
+  localparam nv_cfg_t CFG = NV_CFG_DEFAULT;
+  localparam int unsigned MAXQ = 16;
+  localparam int unsigned NRAND = 6;  // QPs of the random phase
+  localparam int unsigned RAND_OPS = 5000;
+  localparam longint WATCHDOG = 600000;
+  localparam int unsigned PSN_MASK = 32'h00FF_FFFF;
+  localparam int unsigned HALF = 32'h0080_0000;
+  localparam int unsigned WINDOW = 256;
+  localparam int unsigned SQ_SLOTS = 16;
+  localparam int unsigned LAT_TARGET = 8;  // GI_UPDATE to resend AR, cycles
+  localparam real CLOCK_NS = 3.125;
+  localparam real WIRE_OVERHEAD = 24.0;  // preamble, FCS and gap per frame
+  localparam real LINE_RATE_GBPS = 200.0;
+
+  typedef logic [7:0] bytes_t[$];
+
+  typedef struct {
+    int unsigned start;
+    int unsigned npkts;
+    int unsigned msn;
+    int unsigned len;
+    logic [63:0] addr;
+  } msg_t;
+
+  typedef struct {
+    int unsigned qpn;
+    int unsigned psn;
+    int unsigned msn;
+    logic [63:0] sack;
+  } ack_t;
+
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned beats;
+    int unsigned beat;
+    longint      ready;
+    longint      issued;
+  } burst_t;
+
+  // CLOCK, RESET, DUT
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  nv_csr_cfg_t                csr;
+  logic                       init_done;
+  logic                       instr_valid;
+  logic                       instr_ready;
+  nv_gen_instr_t              instr;
+  logic                       sq_fill_valid;
+  nv_sq_fill_t                sq_fill;
+  logic                       tmpl_wr_valid;
+  nv_tmpl_wr_t                tmpl_wr;
+  logic                       txn_rd_valid;
+  qpn_t                       txn_rd_qpn;
+  psn_t                       txn_rd_psn;
+  logic                       ar_valid;
+  logic                       ar_ready;
+  nv_axi_a_t                  ar;
+  logic                       r_valid;
+  logic                       r_ready;
+  nv_axi_r_t                  r;
+  logic                       tx_tvalid;
+  logic                       tx_tready;
+  logic          [DATA_W-1:0] tx_tdata;
+  logic          [KEEP_W-1:0] tx_tkeep;
+  logic                       tx_tlast;
+  logic                       flush_done_valid;
+  qpn_t                       flush_done_qpn;
+  logic                       dma_err_valid;
+  nv_dma_err_t                dma_err;
+  logic                       fence_req;
+  logic                       fence_done;
+  nv_cnt_vec_t                cnt_inc;
+
+  always #1 clk = !clk;
+
+  nv_pkt_gen #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .init_done       (init_done),
+      .instr_valid     (instr_valid),
+      .instr_ready     (instr_ready),
+      .instr           (instr),
+      .sq_fill_valid   (sq_fill_valid),
+      .sq_fill         (sq_fill),
+      .tmpl_wr_valid   (tmpl_wr_valid),
+      .tmpl_wr         (tmpl_wr),
+      .txn_rd_valid    (txn_rd_valid),
+      .txn_rd_qpn      (txn_rd_qpn),
+      .txn_rd_psn      (txn_rd_psn),
+      .ar_valid        (ar_valid),
+      .ar_ready        (ar_ready),
+      .ar              (ar),
+      .r_valid         (r_valid),
+      .r_ready         (r_ready),
+      .r               (r),
+      .tx_tvalid       (tx_tvalid),
+      .tx_tready       (tx_tready),
+      .tx_tdata        (tx_tdata),
+      .tx_tkeep        (tx_tkeep),
+      .tx_tlast        (tx_tlast),
+      .flush_done_valid(flush_done_valid),
+      .flush_done_qpn  (flush_done_qpn),
+      .dma_err_valid   (dma_err_valid),
+      .dma_err         (dma_err),
+      .fence_req       (fence_req),
+      .fence_done      (fence_done),
+      .cnt_inc         (cnt_inc)
+  );
+
+  // CYCLE COUNT AND WATCHDOG
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  bit trace = 1'b0;
+
+  initial trace = $test$plusargs("trace");
+
+  // PSN ARITHMETIC
+  function automatic int unsigned padd(input int unsigned a, input int unsigned b);
+    return (a + b) & PSN_MASK;
+  endfunction
+
+  function automatic int unsigned pdist(input int unsigned a, input int unsigned b);
+    return (a - b) & PSN_MASK;
+  endfunction
+
+  function automatic bit pbefore(input int unsigned a, input int unsigned b);
+    return (a != b) && (pdist(a, b) >= HALF);
+  endfunction
+
+  // HOST MEMORY
+  function automatic logic [7:0] mem_byte(input logic [63:0] addr);
+    logic [63:0] mixed;
+    mixed = addr * 64'h9E37_79B9_7F4A_7C15;
+    return mixed[63:56] ^ mixed[39:32] ^ addr[7:0];
+  endfunction
+
+  logic        [63:0] err_lo = '0;
+  logic        [63:0] err_hi = '0;
+
+  // REFERENCE MODEL STATE
+  bit                 q_used         [MAXQ];
+  bit                 q_open         [MAXQ];
+  bit                 q_flushing     [MAXQ];
+  int unsigned        q_qpn          [MAXQ];
+  int unsigned        q_mtu_log      [MAXQ];
+  int unsigned        q_peer_qpn     [MAXQ];
+  int unsigned        q_peer_ip      [MAXQ];
+  int unsigned        q_snd_end      [MAXQ];
+  int unsigned        q_msn_next     [MAXQ];
+  int unsigned        q_sq_next      [MAXQ];
+  int unsigned        q_una          [MAXQ];
+  int unsigned        q_limit        [MAXQ];
+  int unsigned        q_next_new     [MAXQ];
+  bit                 q_probe_out    [MAXQ];
+  int unsigned        q_probe_psn    [MAXQ];
+  int unsigned        q_skip_lo      [MAXQ];
+  int unsigned        q_skip_n       [MAXQ];
+  longint             q_open_ticket  [MAXQ];
+  int                 q_pending      [MAXQ];
+  msg_t               q_msgs         [MAXQ]             [$];
+  int                 resend_exp     [longint unsigned];
+  int                 qidx_of        [int unsigned];
+  ack_t               ack_exp        [   $];
+
+  // Totals predicted by the model and seen on the ports
+  longint             model_data = 0;
+  longint             model_retx = 0;
+  longint             model_ack = 0;
+  longint             model_drop = 0;
+  longint             seen_data = 0;
+  longint             seen_retx = 0;
+  longint             seen_ack = 0;
+  longint             seen_drop = 0;
+  longint             dma_err_count  [MAXQ];
+  int                 errors = 0;
+
+  function automatic longint unsigned rkey(input int idx, input int unsigned psn);
+    return (longint'(idx) << 32) | longint'(psn);
+  endfunction
+
+  function automatic int unsigned mtu_of(input int idx);
+    return 32'd1 << q_mtu_log[idx];
+  endfunction
+
+  function automatic int unsigned npkts_of(input int idx, input int unsigned len);
+    int unsigned mtu;
+    mtu = mtu_of(idx);
+    return (len == 0) ? 1 : (len + mtu - 1) / mtu;
+  endfunction
+
+  function automatic int unsigned new_limit(input int idx, input int unsigned una);
+    return (pdist(q_snd_end[idx], una) <= WINDOW) ? q_snd_end[idx] : padd(una, WINDOW);
+  endfunction
+
+  // EXPECTED FRAMES
+  function automatic void put16(ref bytes_t f, input int unsigned v);
+    f.push_back(8'(v >> 8));
+    f.push_back(8'(v));
+  endfunction
+
+  function automatic void put_headers(ref bytes_t f, input int idx, input int unsigned transport);
+    int unsigned ip_total;
+    int unsigned sum;
+    ip_total = 20 + 8 + transport;
+    for (int i = 5; i >= 0; i--) f.push_back(csr.gw_mac[8*i+:8]);
+    for (int i = 5; i >= 0; i--) f.push_back(csr.local_mac[8*i+:8]);
+    put16(f, 16'h0800);
+    f.push_back(8'h45);
+    f.push_back(8'h00);
+    put16(f, ip_total);
+    put16(f, 0);
+    put16(f, 16'h4000);
+    f.push_back(8'd64);
+    f.push_back(8'd17);
+    put16(f, 0);
+    for (int i = 3; i >= 0; i--) f.push_back(csr.local_ip[8*i+:8]);
+    for (int i = 3; i >= 0; i--) f.push_back(8'(q_peer_ip[idx] >> (8 * i)));
+    sum = 0;
+    for (int i = 14; i < 34; i += 2) sum += {f[i], f[i+1]};
+    while (sum > 32'hFFFF) sum = (sum & 32'hFFFF) + (sum >> 16);
+    f[24] = 8'(~sum >> 8);
+    f[25] = 8'(~sum);
+    put16(f, 16'hC000 + q_qpn[idx]);
+    put16(f, csr.udp_port);
+    put16(f, 8 + transport);
+    put16(f, 0);
+  endfunction
+
+  function automatic bit find_msg(input int idx, input int unsigned psn, output msg_t m);
+    for (int i = 0; i < q_msgs[idx].size(); i++) begin
+      if (pdist(psn, q_msgs[idx][i].start) < q_msgs[idx][i].npkts) begin
+        m = q_msgs[idx][i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void data_frame(input int idx, input int unsigned psn, ref bytes_t f);
+    msg_t              m;
+    int unsigned       offset;
+    int unsigned       len;
+    int unsigned       mtu;
+    bit                first;
+    bit                last;
+    logic        [7:0] opcode;
+    f.delete();
+    if (!find_msg(idx, psn, m)) begin
+      $error("model has no message for QP %0d PSN %06h", q_qpn[idx], psn);
+      errors++;
+      return;
+    end
+    mtu    = mtu_of(idx);
+    offset = pdist(psn, m.start) << q_mtu_log[idx];
+    len    = (m.len - offset > mtu) ? mtu : m.len - offset;
+    first  = (offset == 0);
+    last   = (m.len - offset <= mtu);
+    opcode = (first && last) ? 8'h04 : first ? 8'h01 : last ? 8'h03 : 8'h02;
+    put_headers(f, idx, 16 + len);
+    f.push_back(opcode);
+    for (int i = 2; i >= 0; i--) f.push_back(8'(q_peer_qpn[idx] >> (8 * i)));
+    f.push_back(8'h00);
+    for (int i = 2; i >= 0; i--) f.push_back(8'(psn >> (8 * i)));
+    put16(f, m.msn);
+    put16(f, 0);
+    for (int i = 3; i >= 0; i--) f.push_back(8'(offset >> (8 * i)));
+    for (int i = 0; i < len; i++) f.push_back(mem_byte(m.addr + 64'(offset) + 64'(i)));
+  endfunction
+
+  function automatic void ack_frame(input int idx, input ack_t a, ref bytes_t f);
+    f.delete();
+    put_headers(f, idx, 24);
+    f.push_back(8'h10);
+    for (int i = 2; i >= 0; i--) f.push_back(8'(q_peer_qpn[idx] >> (8 * i)));
+    f.push_back(8'h00);
+    for (int i = 2; i >= 0; i--) f.push_back(8'(a.psn >> (8 * i)));
+    put16(f, a.msn);
+    for (int i = 0; i < 6; i++) f.push_back(8'h00);
+    for (int i = 7; i >= 0; i--) f.push_back(a.sack[8*i+:8]);
+  endfunction
+
+  function automatic void compare(input string what, ref bytes_t got, ref bytes_t want);
+    if (got.size() != want.size()) begin
+      $error("%s: %0d bytes, expected %0d", what, got.size(), want.size());
+      errors++;
+      return;
+    end
+    foreach (want[i]) begin
+      if (got[i] !== want[i]) begin
+        $error("%s: byte %0d is %02h, expected %02h", what, i, got[i], want[i]);
+        errors++;
+        return;
+      end
+    end
+  endfunction
+
+  // Frame checker: ACK frames in instruction order, new data in PSN order per QP, resends
+  // only where one is outstanding
+  function automatic void check_frame(ref bytes_t f);
+    bytes_t      want;
+    int unsigned qpn;
+    int unsigned psn;
+    int          idx;
+    string       what;
+    if (trace)
+      $display(
+          "%0d FRAME op %02h qpn %0d psn %06h len %0d",
+          cycle,
+          f[42],
+          {f[34], f[35]} - 16'hC000,
+          {
+            f[47], f[48], f[49]
+          },
+          f.size()
+      );
+    if (f.size() < 58) begin
+      $error("short frame of %0d bytes", f.size());
+      errors++;
+      return;
+    end
+    qpn = {f[34], f[35]} - 16'hC000;
+    psn = {f[47], f[48], f[49]};
+    if (!qidx_of.exists(qpn)) begin
+      $error("frame for unknown QPN %0d", qpn);
+      errors++;
+      return;
+    end
+    idx = qidx_of[qpn];
+    if (f[42] == 8'h10) begin
+      ack_t a;
+      if (ack_exp.size() == 0) begin
+        $error("unexpected ACK frame for QP %0d", qpn);
+        errors++;
+        return;
+      end
+      a = ack_exp.pop_front();
+      if (a.qpn != qpn) begin
+        $error("ACK frame for QP %0d, expected QP %0d", qpn, a.qpn);
+        errors++;
+        return;
+      end
+      ack_frame(idx, a, want);
+      compare($sformatf("ACK QP %0d", qpn), f, want);
+      model_ack++;
+      return;
+    end
+    if (!q_open[idx]) begin
+      $error("data frame for QP %0d PSN %06h after its flush", qpn, psn);
+      errors++;
+      return;
+    end
+    if ((q_skip_n[idx] != 0) && (q_next_new[idx] == q_skip_lo[idx])) begin
+      q_next_new[idx] = padd(q_next_new[idx], q_skip_n[idx]);
+      q_skip_n[idx]   = 0;
+    end
+    if ((psn == q_next_new[idx]) && pbefore(psn, q_limit[idx])) begin
+      what = $sformatf("data QP %0d PSN %06h", qpn, psn);
+      q_next_new[idx] = padd(psn, 1);
+      model_data++;
+    end else if (resend_exp.exists(rkey(idx, psn))) begin
+      what = $sformatf("resend QP %0d PSN %06h", qpn, psn);
+      resend_exp[rkey(idx, psn)]--;
+      if (resend_exp[rkey(idx, psn)] == 0) resend_exp.delete(rkey(idx, psn));
+      q_pending[idx]--;
+      if (q_probe_out[idx] && (q_probe_psn[idx] == psn)) q_probe_out[idx] = 1'b0;
+      model_retx++;
+    end else begin
+      $error("frame QP %0d PSN %06h neither next new PSN %06h nor an outstanding resend", qpn, psn,
+             q_next_new[idx]);
+      errors++;
+      return;
+    end
+    data_frame(idx, psn, want);
+    compare(what, f, want);
+  endfunction
+
+  // STIMULUS PORTS
+  // One clocked block drives every input, in the order the stimulus queued the items.
+  typedef enum int {
+    IT_INSTR,
+    IT_SQ_FILL,
+    IT_TMPL,
+    IT_FENCE
+  } item_kind_e;
+
+  typedef struct {
+    item_kind_e    kind;
+    nv_gen_instr_t instr;
+    nv_sq_fill_t   sq_fill;
+    nv_tmpl_wr_t   tmpl;
+  } item_t;
+
+  item_t items[$];
+  longint items_queued = 0;
+  longint items_done = 0;
+  longint accept_cycle[longint];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      instr_valid   <= 1'b0;
+      sq_fill_valid <= 1'b0;
+      tmpl_wr_valid <= 1'b0;
+      fence_req     <= 1'b0;
+    end else begin
+      bit busy;
+      busy = 1'b0;
+      if (instr_valid) begin
+        if (instr_ready) begin
+          accept_cycle[items_done] = cycle;
+          void'(items.pop_front());
+          items_done++;
+        end else begin
+          busy = 1'b1;
+        end
+      end
+      if (sq_fill_valid || tmpl_wr_valid || fence_req) begin
+        void'(items.pop_front());
+        items_done++;
+      end
+      instr_valid   <= 1'b0;
+      sq_fill_valid <= 1'b0;
+      tmpl_wr_valid <= 1'b0;
+      fence_req     <= 1'b0;
+      if (busy) begin
+        instr_valid <= 1'b1;
+      end else if (items.size() != 0) begin
+        case (items[0].kind)
+          IT_INSTR: begin
+            instr_valid <= 1'b1;
+            instr       <= items[0].instr;
+          end
+          IT_SQ_FILL: begin
+            sq_fill_valid <= 1'b1;
+            sq_fill       <= items[0].sq_fill;
+          end
+          IT_TMPL: begin
+            tmpl_wr_valid <= 1'b1;
+            tmpl_wr       <= items[0].tmpl;
+          end
+          default: fence_req <= 1'b1;
+        endcase
+      end
+    end
+  end
+
+  function automatic longint queue_item(input item_t it);
+    items.push_back(it);
+    items_queued++;
+    return items_queued - 1;
+  endfunction
+
+  task automatic wait_item(input longint ticket);
+    while (items_done <= ticket) @(posedge clk);
+  endtask
+
+  // Queue an instruction without waiting, so instructions can meet back to back
+  function automatic longint post_instr(input nv_gen_instr_t x);
+    item_t it;
+    it.kind  = IT_INSTR;
+    it.instr = x;
+    return queue_item(it);
+  endfunction
+
+  bit hold_back = 1'b0;
+
+  task automatic send(input nv_gen_instr_t x);
+    longint ticket;
+    ticket = post_instr(x);
+    if (!hold_back || ($urandom_range(0, 3) == 0)) wait_item(ticket);
+  endtask
+
+  task automatic idle(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic nv_gen_instr_t blank(input nv_gen_op_e op, input int idx);
+    nv_gen_instr_t x;
+    x     = '0;
+    x.op  = op;
+    x.qpn = qpn_t'(q_qpn[idx]);
+    return x;
+  endfunction
+
+  int unsigned next_peer_ip = 0;  // nonzero: the peer IP of the next open
+
+  task automatic open_qp(input int idx, input int unsigned psn0, input int unsigned mtu_log);
+    nv_gen_instr_t x;
+    q_mtu_log[idx]  = mtu_log;
+    q_peer_qpn[idx] = $urandom() & PSN_MASK;
+    q_peer_ip[idx]  = (next_peer_ip != 0) ? next_peer_ip : $urandom();
+    next_peer_ip    = 0;
+    begin
+      item_t it;
+      it.kind          = IT_TMPL;
+      it.tmpl.qpn      = qpn_t'(q_qpn[idx]);
+      it.tmpl.peer_qpn = 24'(q_peer_qpn[idx]);
+      it.tmpl.peer_ip  = q_peer_ip[idx];
+      it.tmpl.mtu_log  = mtu_log_t'(mtu_log);
+      void'(queue_item(it));
+    end
+    x                = blank(GI_OPEN, idx);
+    x.psn_a          = psn_t'(psn0);
+    x.mtu_log        = mtu_log_t'(mtu_log);
+    q_open[idx]      = 1'b1;
+    q_snd_end[idx]   = psn0;
+    q_una[idx]       = psn0;
+    q_limit[idx]     = psn0;
+    q_next_new[idx]  = psn0;
+    q_msn_next[idx]  = 0;
+    q_sq_next[idx]   = 0;
+    q_probe_out[idx] = 1'b0;
+    q_skip_n[idx]    = 0;
+    q_pending[idx]   = 0;
+    q_msgs[idx].delete();
+    q_open_ticket[idx] = post_instr(x);
+    if (!hold_back) wait_item(q_open_ticket[idx]);
+  endtask
+
+  // Oldest messages leave the SQ once every PSN of theirs and the probe target are behind una.
+  function automatic void retire_msgs(input int idx);
+    while (q_msgs[idx].size() != 0) begin
+      msg_t m;
+      m = q_msgs[idx][0];
+      if (pdist(q_una[idx], m.start) <= m.npkts || pbefore(q_una[idx], m.start)) break;
+      if (q_probe_out[idx] && (pdist(q_probe_psn[idx], m.start) < m.npkts)) break;
+      void'(q_msgs[idx].pop_front());
+    end
+  endfunction
+
+  task automatic post(input int idx, input int unsigned len, input logic [63:0] addr);
+    nv_gen_instr_t x;
+    msg_t          m;
+    int unsigned   slot;
+    retire_msgs(idx);
+    if (q_msgs[idx].size() >= SQ_SLOTS) return;
+    slot    = q_sq_next[idx] % SQ_SLOTS;
+    m.start = q_snd_end[idx];
+    m.npkts = npkts_of(idx, len);
+    m.msn   = q_msn_next[idx];
+    m.len   = len;
+    m.addr  = addr;
+    begin
+      item_t it;
+      it.kind           = IT_SQ_FILL;
+      it.sq_fill.qpn    = qpn_t'(q_qpn[idx]);
+      it.sq_fill.slot   = slot_t'(slot);
+      it.sq_fill.addr   = addr;
+      it.sq_fill.length = len;
+      void'(queue_item(it));
+    end
+    q_msgs[idx].push_back(m);
+    q_snd_end[idx]  = padd(q_snd_end[idx], m.npkts);
+    q_msn_next[idx] = (q_msn_next[idx] + 1) & 32'hFFFF;
+    q_sq_next[idx]++;
+    q_limit[idx] = new_limit(idx, q_una[idx]);
+    x            = blank(GI_POST, idx);
+    x.psn_a      = psn_t'(m.start);
+    x.psn_b      = psn_t'(q_limit[idx]);
+    x.msn        = msn_t'(m.msn);
+    x.slot       = slot_t'(slot);
+    send(x);
+  endtask
+
+  // UPDATE with una moved to una_new and a resend mask at base; bits below una_new are dropped
+  // silently by the generator, and the model expects the others.
+  task automatic update(input int idx, input int unsigned una_new, input int unsigned base,
+                        input logic [63:0] mask);
+    nv_gen_instr_t x;
+    q_una[idx]   = una_new;
+    q_limit[idx] = new_limit(idx, una_new);
+    for (int j = 0; j < 64; j++) begin
+      int unsigned psn;
+      psn = padd(base, j);
+      if (mask[j] && !pbefore(psn, una_new) && (pdist(psn, una_new) < 64)) begin
+        if (resend_exp.exists(rkey(idx, psn))) resend_exp[rkey(idx, psn)]++;
+        else resend_exp[rkey(idx, psn)] = 1;
+        q_pending[idx]++;
+      end
+    end
+    x       = blank(GI_UPDATE, idx);
+    x.psn_a = psn_t'(base);
+    x.psn_b = psn_t'(q_limit[idx]);
+    x.psn_c = psn_t'(una_new);
+    x.mask  = mask;
+    send(x);
+  endtask
+
+  // Nearest outstanding resend at or above una
+  function automatic int unsigned pending_floor(input int idx);
+    int unsigned best;
+    best = HALF;
+    foreach (resend_exp[key]) begin
+      if (int'(key >> 32) == idx) begin
+        int unsigned psn;
+        psn = int'(key & 64'hFFFF_FFFF);
+        if (pdist(psn, q_una[idx]) < best) best = pdist(psn, q_una[idx]);
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic random_update(input int idx);
+    int unsigned room;
+    int unsigned advance;
+    int unsigned una_new;
+    int unsigned base;
+    int unsigned sent;
+    logic [63:0] mask;
+    room = pdist(q_next_new[idx], q_una[idx]);
+    if (pending_floor(idx) < room) room = pending_floor(idx);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: advance = 0;
+      1: advance = room;
+      default: advance = $urandom_range(0, room);
+    endcase
+    una_new = padd(q_una[idx], advance);
+    base    = una_new;
+    if ((advance != 0) && (advance < 64) && ($urandom_range(0, 2) == 0)) base = q_una[idx];
+    sent = pdist(q_next_new[idx], base);
+    if (sent > 64) sent = 64;
+    mask = '0;
+    if ((sent != 0) && ($urandom_range(0, 2) == 0)) begin
+      repeat ($urandom_range(
+          1, 3
+      )) begin
+        int unsigned j;
+        int unsigned psn;
+        j   = $urandom_range(0, sent - 1);
+        psn = padd(base, j);
+        if (pbefore(psn, una_new) || !resend_exp.exists(rkey(idx, psn))) mask[j] = 1'b1;
+      end
+    end
+    update(idx, una_new, base, mask);
+  endtask
+
+  task automatic probe(input int idx);
+    nv_gen_instr_t x;
+    int unsigned   psn;
+    if (q_probe_out[idx] || (q_una[idx] == q_msgs_first_start(idx))) return;
+    psn = pdist(q_una[idx], 1);
+    q_probe_out[idx] = 1'b1;
+    q_probe_psn[idx] = psn;
+    if (resend_exp.exists(rkey(idx, psn))) resend_exp[rkey(idx, psn)]++;
+    else resend_exp[rkey(idx, psn)] = 1;
+    q_pending[idx]++;
+    x       = blank(GI_PROBE, idx);
+    x.psn_a = psn_t'(psn);
+    send(x);
+  endtask
+
+  // First PSN still covered by a live message, or una when none is
+  function automatic int unsigned q_msgs_first_start(input int idx);
+    return (q_msgs[idx].size() != 0) ? q_msgs[idx][0].start : q_una[idx];
+  endfunction
+
+  task automatic ack(input int idx);
+    nv_gen_instr_t x;
+    ack_t          a;
+    a.qpn  = q_qpn[idx];
+    a.psn  = $urandom() & PSN_MASK;
+    a.msn  = $urandom() & 32'hFFFF;
+    a.sack = {$urandom(), $urandom()};
+    ack_exp.push_back(a);
+    x       = blank(GI_ACK, idx);
+    x.psn_a = psn_t'(a.psn);
+    x.msn   = msn_t'(a.msn);
+    x.mask  = a.sack;
+    send(x);
+  endtask
+
+  task automatic flush(input int idx);
+    q_flushing[idx] = 1'b1;
+    send(blank(GI_FLUSH, idx));
+  endtask
+
+  task automatic random_post(input int idx);
+    int unsigned len;
+    logic [63:0] addr;
+    int unsigned mtu;
+    mtu = mtu_of(idx);
+    addr = (64'(idx + 1) << 36) + 64'({$urandom_range(0, 255), 12'h000}) +
+        64'($urandom_range(0, 4095));
+    case ($urandom_range(
+        0, 9
+    ))
+      0: len = 0;
+      1, 2: len = $urandom_range(1, 300);
+      3, 4: len = $urandom_range(301, 9000);
+      5: len = 65536;
+      6, 7: begin
+        len  = $urandom_range(mtu, 3 * mtu);
+        addr = {addr[63:12], 12'h000} + 64'(4096 - $urandom_range(1, mtu));
+      end
+      default: len = $urandom_range(1, 20000);
+    endcase
+    if (pdist(q_snd_end[idx], q_una[idx]) > 3000) return;
+    post(idx, len, addr);
+  endtask
+
+  // Acknowledge everything sent until every granted PSN and outstanding resend is out.
+  task automatic drain(input int first, input int last, input longint limit_cycles);
+    longint start;
+    bit     busy;
+    start = cycle;
+    do begin
+      busy = 1'b0;
+      for (int idx = first; idx <= last; idx++) begin
+        if (q_flushing[idx]) busy = 1'b1;
+        if (!q_open[idx] || q_flushing[idx]) continue;
+        if ((q_next_new[idx] != q_snd_end[idx]) || (q_pending[idx] != 0)) begin
+          int unsigned room;
+          busy = 1'b1;
+          room = pdist(q_next_new[idx], q_una[idx]);
+          if (pending_floor(idx) < room) room = pending_floor(idx);
+          if (room != 0) update(idx, padd(q_una[idx], room), padd(q_una[idx], room), '0);
+        end
+      end
+      idle(20);
+      if (cycle - start > limit_cycles) begin
+        $error("drain did not finish in %0d cycles", limit_cycles);
+        for (int idx = first; idx <= last; idx++) begin
+          if (q_open[idx]) begin
+            $display("  QP %0d next %06h end %06h limit %06h una %06h pending %0d flushing %0d",
+                     q_qpn[idx], q_next_new[idx], q_snd_end[idx], q_limit[idx], q_una[idx],
+                     q_pending[idx], q_flushing[idx]);
+          end
+        end
+        errors++;
+        return;
+      end
+    end while (busy);
+  endtask
+
+  // AXI READ SLAVE
+  burst_t bursts              [64][$];
+  int     lat_min = 8;
+  int     lat_max = 150;
+  int     ar_pct = 80;
+  int     r_pct = 85;
+  int     tready_pct = 80;
+  int     cur_id;
+  int     outstanding_ars = 0;
+  longint last_retx_ar = -1;
+
+  always @(posedge clk) begin
+    if (trace && dut.u_table.commit_valid) begin
+      $display(
+          "%0d COMMIT retx %0d slot %0d qpn %0d psn %06h npkts %0d lines %0d lines1 %0d split %0d addr %h bytes %0d",
+          cycle, dut.commit.retx, dut.commit.slot, dut.commit.qpn, dut.commit.psn,
+          dut.commit.npkts, dut.commit.lines, dut.commit.lines1, dut.commit.split,
+          dut.u_table.loc_addr, dut.u_table.loc_bytes);
+    end
+    if (trace && r_valid) $display("%0d R id %0h last %0d", cycle, r.id, r.last);
+    if (trace && instr_valid && instr_ready)
+      $display(
+          "%0d INSTR %s qpn %0d a %06h b %06h c %06h mask %h",
+          cycle,
+          instr.op.name(),
+          instr.qpn,
+          instr.psn_a,
+          instr.psn_b,
+          instr.psn_c,
+          instr.mask
+      );
+    if (trace && tx_tvalid && tx_tready && tx_tlast) $display("%0d TX end", cycle);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid  <= 1'b0;
+      ar_ready <= 1'b0;
+      foreach (bursts[i]) bursts[i].delete();
+      outstanding_ars = 0;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        burst_t b;
+        int     id;
+        id = int'(ar.id);
+        if (ar.addr[6:0] != 0) begin
+          $error("AR address %h not 128-byte aligned", ar.addr);
+          errors++;
+        end
+        if (ar.len > 31) begin
+          $error("AR length %0d over 32 beats", ar.len + 1);
+          errors++;
+        end
+        if (int'(ar.addr[11:0]) + (int'(ar.len) + 1) * 128 > 4096) begin
+          $error("AR at %h of %0d beats crosses a 4 KB page", ar.addr, ar.len + 1);
+          errors++;
+        end
+        if (!((id < int'(CFG.max_reads)) || ((id >= 32) && (id < 32 + int'(CFG.retx_slots))))) begin
+          $error("AR ID %0h outside the generator's range", id);
+          errors++;
+        end
+        if (bursts[id].size() >= 2) begin
+          $error("ID %0h has a third read outstanding", id);
+          errors++;
+        end
+        if (id >= 32) last_retx_ar = cycle;
+        if (trace) $display("%0d AR id %0h addr %h beats %0d", cycle, id, ar.addr, ar.len + 1);
+        b.addr   = ar.addr;
+        b.beats  = int'(ar.len) + 1;
+        b.beat   = 0;
+        b.issued = cycle;
+        b.ready  = cycle + $urandom_range(lat_min, lat_max);
+        if (bursts[id].size() != 0 && b.ready < bursts[id][$].ready) b.ready = bursts[id][$].ready;
+        bursts[id].push_back(b);
+        outstanding_ars++;
+      end
+      if (r_valid) begin
+        bursts[cur_id][0].beat++;
+        if (bursts[cur_id][0].beat == bursts[cur_id][0].beats) begin
+          void'(bursts[cur_id].pop_front());
+          outstanding_ars--;
+        end
+      end
+      begin
+        int cand[$];
+        cand.delete();
+        for (int id = 0; id < 64; id++) begin
+          if ((bursts[id].size() != 0) && (bursts[id][0].ready <= cycle)) cand.push_back(id);
+        end
+        if ((cand.size() != 0) && ($urandom_range(0, 99) < r_pct)) begin
+          int          id;
+          logic [63:0] addr;
+          id   = cand[$urandom_range(0, cand.size()-1)];
+          addr = bursts[id][0].addr + 64'(128 * bursts[id][0].beat);
+          for (int i = 0; i < 128; i++) r.data[8*i+:8] <= mem_byte(addr + 64'(i));
+          r.id    <= axi_id_t'(id);
+          r.resp  <= ((addr >= err_lo) && (addr < err_hi)) ? 2'b10 : 2'b00;
+          r.last  <= (bursts[id][0].beat + 1 == bursts[id][0].beats);
+          r_valid <= 1'b1;
+          cur_id = id;
+        end else begin
+          r_valid <= 1'b0;
+        end
+      end
+      ar_ready <= ($urandom_range(0, 99) < ar_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && r_valid && !r_ready) begin
+      $error("r_ready low out of reset");
+      errors++;
+    end
+  end
+
+  // TRANSMIT SINK
+  bytes_t frame_buf;
+  longint tx_bytes = 0;
+  longint tx_frames = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_tready <= 1'b0;
+      frame_buf.delete();
+    end else begin
+      if (tx_tvalid && tx_tready) begin
+        for (int b = 0; b < 128; b++) begin
+          if (tx_tkeep[b]) frame_buf.push_back(tx_tdata[8*b+:8]);
+        end
+        if (tx_tlast) begin
+          tx_bytes += frame_buf.size();
+          tx_frames += 1;
+          check_frame(frame_buf);
+          frame_buf.delete();
+        end
+      end
+      tx_tready <= ($urandom_range(0, 99) < tready_pct);
+    end
+  end
+
+  // ACTIVITY OF THE RANDOM PHASE, for the log
+  longint st_split = 0;
+  longint st_zero = 0;
+  longint st_chunk_pkts = 0;
+  longint st_chunks = 0;
+  longint st_fast = 0;
+  longint st_flush = 0;
+  longint st_same_qp = 0;
+  longint st_ack_full = 0;
+  qpn_t   last_instr_qpn;
+  bit     last_instr_valid = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.commit_valid) begin
+        st_chunks++;
+        st_chunk_pkts += dut.commit.npkts;
+        if (dut.commit.split) st_split++;
+        if (dut.commit.lines == 0) st_zero++;
+      end
+      if (dut.retx_reserve_fast) st_fast++;
+      if (flush_done_valid) st_flush++;
+      if (instr_valid && !instr_ready) st_ack_full++;
+      if (instr_valid && instr_ready) begin
+        if (last_instr_valid && (instr.qpn == last_instr_qpn)) st_same_qp++;
+        last_instr_qpn = instr.qpn;
+      end
+      last_instr_valid = instr_valid && instr_ready;
+    end
+  end
+
+  // COUNTERS, FLUSH AND ERROR REPORTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      seen_data += cnt_inc[CNT_TX_DATA_PKTS];
+      seen_retx += cnt_inc[CNT_TX_RETX_PKTS];
+      seen_ack += cnt_inc[CNT_TX_ACK_PKTS];
+      seen_drop += cnt_inc[CNT_TX_RETX_DROPPED];
+      if ((cnt_inc & ~(nv_cnt_vec_t'(1) << CNT_TX_DATA_PKTS) & ~(nv_cnt_vec_t'(1) << CNT_TX_RETX_PKTS) &
+           ~(nv_cnt_vec_t'(1) << CNT_TX_ACK_PKTS) & ~(nv_cnt_vec_t'(1) << CNT_TX_RETX_DROPPED)) != '0) begin
+        $error("counter outside the generator's set");
+        errors++;
+      end
+      if (flush_done_valid) begin
+        int idx;
+        idx = qidx_of.exists(int'(flush_done_qpn)) ? qidx_of[int'(flush_done_qpn)] : -1;
+        if ((idx < 0) || !q_flushing[idx]) begin
+          $error("flush_done for QP %0d without a flush", flush_done_qpn);
+          errors++;
+        end else begin
+          foreach (resend_exp[key]) begin
+            if (int'(key >> 32) == idx) resend_exp.delete(key);
+          end
+          q_pending[idx]   = 0;
+          q_probe_out[idx] = 1'b0;
+          q_flushing[idx]  = 1'b0;
+          q_open[idx]      = 1'b0;
+        end
+      end
+      if (dma_err_valid) begin
+        if (qidx_of.exists(int'(dma_err.qpn))) dma_err_count[qidx_of[int'(dma_err.qpn)]]++;
+        else begin
+          $error("dma_err for unknown QP %0d", dma_err.qpn);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // tx_next READ PORT: the answer lies between what has left and the grant
+  bit          txn_pending = 1'b0;
+  bit          txn_asked = 1'b0;
+  int          txn_idx;
+  int unsigned txn_low;
+  int unsigned txn_high;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      txn_rd_valid <= 1'b0;
+      txn_pending = 1'b0;
+      txn_asked   = 1'b0;
+    end else begin
+      // The request is sampled at the first edge and answered in the cycle after it.
+      if (txn_pending) begin
+        if (q_open[txn_idx] && !q_flushing[txn_idx] && (pbefore(
+                int'(txn_rd_psn), txn_low
+            ) || pbefore(
+                txn_high, int'(txn_rd_psn)
+            ))) begin
+          $error("tx_next of QP %0d is %06h, outside [%06h, %06h]", q_qpn[txn_idx], txn_rd_psn,
+                 txn_low, txn_high);
+          errors++;
+        end
+      end
+      txn_pending = txn_asked;
+      txn_asked   = 1'b0;
+      txn_rd_valid <= 1'b0;
+      if (!txn_pending && ($urandom_range(0, 19) == 0)) begin
+        int idx;
+        idx = $urandom_range(0, MAXQ - 1);
+        if (q_used[idx] && q_open[idx] && !q_flushing[idx] && (items_done > q_open_ticket[idx]) &&
+            (cycle - accept_cycle[q_open_ticket[idx]] > 12)) begin
+          txn_rd_valid <= 1'b1;
+          txn_rd_qpn   <= qpn_t'(q_qpn[idx]);
+          txn_idx   = idx;
+          txn_low   = q_next_new[idx];
+          txn_high  = q_limit[idx];
+          txn_asked = 1'b1;
+        end
+      end
+    end
+  end
+
+  // FENCE CHECK: low from the cycle after the pulse while a read issued before it is out
+  bit     fence_armed = 1'b0;
+  longint fence_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && fence_armed && (cycle > fence_cycle) && fence_done) begin
+      for (int id = 0; id < 64; id++) begin
+        for (int i = 0; i < bursts[id].size(); i++) begin
+          if (bursts[id][i].issued < fence_cycle) begin
+            $error("fence_done high while read %0h issued at %0d is out", id, bursts[id][i].issued);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // PHASES
+  int qpn_list[MAXQ] = '{5, 17, 300, 1023, 2048, 4095, 40, 41, 42, 43, 44, 45, 46, 47, 48, 49};
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    idle(5);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!init_done) @(posedge clk);
+  endtask
+
+  // A QP is opened again only after its queued ACK frames have left, so they keep its template.
+  function automatic bit ack_queued(input int idx);
+    foreach (ack_exp[i]) begin
+      if (ack_exp[i].qpn == q_qpn[idx]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int flushes_open();
+    int n;
+    n = 0;
+    foreach (q_flushing[i]) n += q_flushing[i];
+    return n;
+  endfunction
+
+  task automatic phase_random();
+    int idx;
+    for (int op = 0; op < RAND_OPS; op++) begin
+      if ($urandom_range(0, 2) != 0) idx = $urandom_range(0, NRAND - 1);
+      if (q_flushing[idx]) begin
+        idle(1);
+        continue;
+      end
+      if (!q_open[idx] && ack_queued(idx)) begin
+        idle(1);
+        continue;
+      end
+      if (!q_open[idx]) begin
+        int unsigned psn0;
+        psn0 = ($urandom_range(0, 3) == 0) ?
+            (PSN_MASK - $urandom_range(0, 40)) : ($urandom() & PSN_MASK);
+        open_qp(idx, psn0, $urandom_range(8, 12));
+        continue;
+      end
+      begin
+        int pick;
+        pick = $urandom_range(0, 99);
+        if (pick < 30) random_post(idx);
+        else if (pick < 60) random_update(idx);
+        else if (pick < 67) probe(idx);
+        else if (pick < 85) ack(idx);
+        else if (pick < 87) begin
+          // The host interface drains one QP at a time; two flushes at once exercise the queue.
+          if (flushes_open() < 2) flush(idx);
+        end else idle($urandom_range(1, 30));
+      end
+      if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 3));
+    end
+  endtask
+
+  task automatic phase_dma_error();
+    int                 idx;
+    int unsigned        psn0;
+    logic        [63:0] addr;
+    longint             start;
+    idx    = 6;
+    psn0   = 24'hFF_FFFA;
+    addr   = 64'h0000_0055_0000_0000;
+    err_lo = addr + 64'd4096;
+    err_hi = addr + 64'd8192;
+    lat_min = 150;
+    lat_max = 200;
+    open_qp(idx, psn0, 10);
+    post(idx, 3 * 4096, addr);
+    q_skip_lo[idx] = padd(psn0, 4);
+    q_skip_n[idx]  = 4;
+    while (outstanding_ars == 0) @(posedge clk);
+    begin
+      item_t  it;
+      longint ticket;
+      it.kind = IT_FENCE;
+      ticket  = queue_item(it);
+      wait_item(ticket);
+      fence_cycle = cycle;
+      fence_armed = 1'b1;
+    end
+    @(posedge clk);
+    if (fence_done) begin
+      $error("fence_done high the cycle after the fence pulse with reads outstanding");
+      errors++;
+    end
+    start = cycle;
+    while (!fence_done && (cycle - start < 20000)) @(posedge clk);
+    if (!fence_done) begin
+      $error("fence_done never returned");
+      errors++;
+    end
+    fence_armed = 1'b0;
+    start = cycle;
+    while ((q_next_new[idx] != q_snd_end[idx]) && (cycle - start < 20000)) @(posedge clk);
+    idle(20);
+    if (dma_err_count[idx] != 1) begin
+      $error("QP %0d reported %0d DMA errors, expected 1", q_qpn[idx], dma_err_count[idx]);
+      errors++;
+    end
+    if (q_next_new[idx] != q_snd_end[idx]) begin
+      $error("QP %0d sent up to %06h of %06h around its failed read", q_qpn[idx], q_next_new[idx],
+             q_snd_end[idx]);
+      errors++;
+    end
+    flush(idx);
+    start = cycle;
+    while (q_flushing[idx] && (cycle - start < 20000)) @(posedge clk);
+    err_lo = '0;
+    err_hi = '0;
+  endtask
+
+  // Resend of a PSN past tx_next is dropped and counted; one inside goes out.
+  task automatic phase_drop();
+    int                 idx;
+    int unsigned        psn0;
+    longint             start;
+    logic        [63:0] mask;
+    idx = 7;
+    psn0 = 24'h12_3456;
+    lat_min = 8;
+    lat_max = 60;
+    open_qp(idx, psn0, 9);
+    post(idx, 2048, 64'h0000_0066_0000_0123);
+    start = cycle;
+    while ((q_next_new[idx] != q_snd_end[idx]) && (cycle - start < 20000)) @(posedge clk);
+    idle(30);
+    mask = '0;
+    mask[1] = 1'b1;
+    mask[6] = 1'b1;
+    model_drop++;
+    q_una[idx] = psn0;
+    begin
+      nv_gen_instr_t x;
+      resend_exp[rkey(idx, padd(psn0, 1))] = 1;
+      q_pending[idx]++;
+      x       = blank(GI_UPDATE, idx);
+      x.psn_a = psn_t'(psn0);
+      x.psn_b = psn_t'(q_limit[idx]);
+      x.psn_c = psn_t'(psn0);
+      x.mask  = mask;
+      send(x);
+    end
+    start = cycle;
+    while ((q_pending[idx] != 0) && (cycle - start < 20000)) @(posedge clk);
+    idle(30);
+    flush(idx);
+    while (q_flushing[idx] && (cycle - start < 40000)) @(posedge clk);
+  endtask
+
+  // An ACK frame whose header sum carries again in its first fold
+  task automatic phase_checksum();
+    int          idx;
+    int unsigned base;
+    longint      start;
+    idx = 12;
+    base = 32'h4500 + 32'h4000 + 32'h4011 + csr.local_ip[31:16] + csr.local_ip[15:0];
+    next_peer_ip = {16'hFFFF, 16'(32'h1_FFFF - 32'hFFFF - base - 52)};
+    open_qp(idx, 24'h00_0100, 8);
+    ack(idx);
+    post(idx, 38, 64'h0000_0077_0000_0040);
+    start = cycle;
+    while (((ack_exp.size() != 0) || (q_next_new[idx] != q_snd_end[idx])) && (cycle - start < 5000)) begin
+      @(posedge clk);
+    end
+    flush(idx);
+    while (q_flushing[idx] && (cycle - start < 10000)) @(posedge clk);
+  endtask
+
+  // GI_UPDATE to resend AR while new data of several QPs fills every read ID
+  task automatic phase_retx_latency();
+    longint lat_sum;
+    longint lat_max_seen;
+    int     samples;
+    lat_min    = 310;
+    lat_max    = 330;
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    for (int idx = 8; idx <= 9; idx++) begin
+      open_qp(idx, $urandom() & PSN_MASK, 12);
+      for (int m = 0; m < 8; m++) post(idx, 65536, (64'(idx) << 36) + 64'(m) * 64'h1_0000);
+    end
+    idle(2000);
+    lat_sum      = 0;
+    lat_max_seen = 0;
+    samples      = 0;
+    for (int s = 0; s < 8; s++) begin
+      int            idx;
+      int unsigned   psn;
+      longint        t0;
+      nv_gen_instr_t x;
+      idx = 8 + (s % 2);
+      if (pdist(q_next_new[idx], q_una[idx]) > 32) begin
+        update(idx, pdist(q_next_new[idx], 16), pdist(q_next_new[idx], 16), '0);
+        idle(20);
+      end
+      if (pdist(q_next_new[idx], q_una[idx]) < 2) begin
+        idle(50);
+        continue;
+      end
+      psn = padd(q_una[idx], $urandom_range(0, pdist(q_next_new[idx], q_una[idx]) - 1));
+      if (resend_exp.exists(rkey(idx, psn))) continue;
+      resend_exp[rkey(idx, psn)] = 1;
+      q_pending[idx]++;
+      x       = blank(GI_UPDATE, idx);
+      x.psn_a = psn_t'(psn);
+      x.psn_b = psn_t'(q_limit[idx]);
+      x.psn_c = psn_t'(q_una[idx]);
+      x.mask  = 64'd1;
+      if (dut.u_read.data_pop_ok) begin
+        $display("note: new-data reads not at their limit at sample %0d", s);
+      end
+      begin
+        longint ticket;
+        ticket = post_instr(x);
+        wait_item(ticket);
+        t0 = accept_cycle[ticket];
+      end
+      while ((last_retx_ar < t0) && (cycle - t0 < 200)) @(posedge clk);
+      lat_sum += last_retx_ar - t0;
+      if (last_retx_ar - t0 > lat_max_seen) lat_max_seen = last_retx_ar - t0;
+      samples++;
+      // A resend slot is held for a read latency and a transmit slot, so samples are spaced wider.
+      idle(600);
+    end
+    $display("resend response: GI_UPDATE to AR, %0d samples, max %0d cycles, mean %0.1f cycles",
+             samples, lat_max_seen, real'(lat_sum) / real'(samples));
+    if ((samples == 0) || (lat_max_seen > LAT_TARGET)) begin
+      $error("resend response over %0d cycles", LAT_TARGET);
+      errors++;
+    end
+    drain(8, 9, 60000);
+  endtask
+
+  // Wire rate at 1 us read latency with ACKs returned as frames leave
+  task automatic phase_throughput(input int idx, input int unsigned mtu_log, input int msgs);
+    longint bytes0;
+    longint frames0;
+    longint start;
+    real    gbps;
+    lat_min    = 318;
+    lat_max    = 322;
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    open_qp(idx, $urandom() & PSN_MASK, mtu_log);
+    for (int m = 0; m < msgs; m++) post(idx, 65536, (64'(idx) << 36) + 64'(m) * 64'h1_0000);
+    idle(1500);
+    bytes0  = tx_bytes;
+    frames0 = tx_frames;
+    start   = cycle;
+    while (cycle - start < 3000) begin
+      if (pdist(q_next_new[idx], q_una[idx]) > 16) begin
+        update(idx, q_next_new[idx], q_next_new[idx], '0);
+        for (int m = 0; m < 4; m++) begin
+          retire_msgs(idx);
+          if (q_msgs[idx].size() < SQ_SLOTS)
+            post(idx, 65536, (64'(idx) << 36) + 64'(q_sq_next[idx]) * 64'h1_0000);
+        end
+      end
+      idle(8);
+    end
+    gbps = (real'(tx_bytes - bytes0) + WIRE_OVERHEAD * real'(tx_frames - frames0)) * 8.0 /
+        (real'(cycle - start) * CLOCK_NS);
+    $display("throughput at MTU %0d, 1 us read latency: %0d frames, %0.1f Gb/s on the wire",
+             1 << mtu_log, tx_frames - frames0, gbps);
+    if (gbps < LINE_RATE_GBPS) begin
+      $error("transmit rate %0.1f Gb/s under %0.1f Gb/s", gbps, LINE_RATE_GBPS);
+      errors++;
+    end
+    drain(idx, idx, 200000);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    for (int idx = 0; idx < MAXQ; idx++) begin
+      q_used[idx]            = 1'b1;
+      q_qpn[idx]             = qpn_list[idx];
+      qidx_of[qpn_list[idx]] = idx;
+      q_open[idx]            = 1'b0;
+      q_flushing[idx]        = 1'b0;
+      q_skip_n[idx]          = 0;
+      q_pending[idx]         = 0;
+      dma_err_count[idx]     = 0;
+    end
+    csr           = '0;
+    csr.local_mac = 48'h02_11_22_33_44_55;
+    csr.gw_mac    = 48'h02_AA_BB_CC_DD_EE;
+    csr.local_ip  = 32'h0A00_0001;
+    csr.udp_port  = 16'h4E56;
+    txn_rd_qpn    = '0;
+    reset_dut();
+
+    hold_back = 1'b1;
+    phase_random();
+    hold_back = 1'b0;
+    drain(0, NRAND - 1, 200000);
+    $display("random phase: %0d new data, %0d resends, %0d ACK frames", model_data, model_retx,
+             model_ack);
+    $display("  %0d chunks of %0.2f packets, %0d split across pages, %0d without payload",
+             st_chunks, real'(st_chunk_pkts) / real'(st_chunks), st_split, st_zero);
+    $display("  %0d resends issued by their GI_UPDATE or GI_PROBE, %0d flushes done", st_fast,
+             st_flush);
+    $display("  %0d same-QP instructions back to back, %0d cycles with the ACK queue full",
+             st_same_qp, st_ack_full);
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    phase_dma_error();
+    phase_drop();
+    phase_checksum();
+    phase_retx_latency();
+    phase_throughput(10, 12, 8);
+    phase_throughput(11, 8, 4);
+    idle(200);
+
+    if (ack_exp.size() != 0) begin
+      $error("%0d ACK frames never sent", ack_exp.size());
+      errors++;
+    end
+    if (resend_exp.size() != 0) begin
+      $error("%0d resends never sent", resend_exp.size());
+      errors++;
+    end
+    if (outstanding_ars != 0) begin
+      $error("%0d reads outstanding at the end", outstanding_ars);
+      errors++;
+    end
+    if ((seen_data != model_data) || (seen_retx != model_retx) || (seen_ack != model_ack) ||
+        (seen_drop != model_drop)) begin
+      $error("counters data %0d retx %0d ack %0d dropped %0d, model %0d %0d %0d %0d", seen_data,
+             seen_retx, seen_ack, seen_drop, model_data, model_retx, model_ack, model_drop);
+      errors++;
+    end
+    $display("totals: %0d new data, %0d resends, %0d ACK frames, %0d dropped resends", model_data,
+             model_retx, model_ack, model_drop);
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,623 @@
+// Framer: packet order, staging reads, headers and the transmit stream
+module nv_pkt_gen_frame
+  import nv_pkg::*;
+  import nv_pkt_gen_pkg::*;
+#(
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
+    parameter type tmpl_wr_t = nv_tmpl_wr_t,
+    localparam int unsigned NDATA = CFG.max_reads,
+    localparam int unsigned NRETX = CFG.retx_slots,
+    localparam int unsigned NID = NDATA + NRETX
+) (
+    input logic        clk,
+    input logic        rst_n,
+    // Only the addresses and the UDP port are used here. The MTU comes from GI_OPEN.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nv_csr_cfg_t csr,
+
+    // Header templates
+    input logic     tmpl_wr_valid,
+    input tmpl_wr_t tmpl_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ACK requests
+    input  logic       ack_push_valid,
+    output logic       ack_push_ready,
+    input  nv_pg_ack_t ack_push,
+
+    // Committed chunks and their read state
+    input  logic                   commit_valid,
+    input  nv_pg_chunk_t           commit,
+    input  stg_addr_t              commit_line,
+    input  logic         [NID-1:0] chunk_done,
+    input  logic         [NID-1:0] chunk_err,
+    output logic                   data_free,
+    output logic                   retx_free,
+    output retx_slot_t             retx_free_slot,
+    output logic                   pkt_start,
+    output logic                   pkt_sent,
+
+    // Staging reads
+    output logic                   stg_re,
+    output stg_addr_t              stg_raddr,
+    input  logic      [DATA_W-1:0] stg_rdata,
+
+    // Transmit stream
+    output logic              tx_tvalid,
+    input  logic              tx_tready,
+    output logic [DATA_W-1:0] tx_tdata,
+    output logic [KEEP_W-1:0] tx_tkeep,
+    output logic              tx_tlast,
+
+    // Counter events
+    output logic cnt_data,
+    output logic cnt_retx,
+    output logic cnt_ack
+);
+
+  localparam int unsigned QW = $clog2(CFG.num_qp);
+  localparam int unsigned DATA_LINES = NDATA * PAGE_LINES;
+  localparam int unsigned ACK_DEPTH = 8;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned DID_W = (NDATA > 1) ? $clog2(NDATA) : 1;
+  localparam int unsigned HDR_W = 8 * ACK_FRAME_BYTES;
+  localparam int unsigned AGE_READY = 2;
+
+  localparam int unsigned RS_W = (NRETX > 1) ? $clog2(NRETX) : 1;
+
+  typedef logic [DID_W-1:0] did_t;
+  typedef logic [RS_W-1:0] rs_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    nv_pg_kind_e       kind;
+  } out_beat_t;
+
+  // Header fields that follow the first beat of a packet
+  typedef struct packed {
+    nv_pg_kind_e kind;
+    qpn_t        qpn;
+    nv_opcode_e  opcode;
+    psn_t        psn;
+    msn_t        msn;
+    len_t        offset;
+    pkt_len_t    len;
+    sack_t       sack;
+  } hdr_fields_t;
+
+  // Staging slot of one cycle
+  typedef struct packed {
+    logic                read;
+    logic                emit;
+    logic                first;
+    logic                last;
+    logic [LINE_LOG-1:0] rot;
+    logic [LINE_LOG:0]   keep_bytes;
+  } slot_cmd_t;
+
+  logic       en;
+
+  // ACK QUEUE
+  logic       ack_valid;
+  nv_pg_ack_t ack_head;
+  logic       ack_take;
+  nv_pg_pkt_t ack_pkt;
+
+  // The level of the queue is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  nv_fifo #(
+      .T    (nv_pg_ack_t),
+      .DEPTH(ACK_DEPTH)
+  ) u_ack_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ack_push_valid),
+      .in_ready (ack_push_ready),
+      .in_data  (ack_push),
+      .out_valid(ack_valid),
+      .out_ready(ack_take),
+      .out_data (ack_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    ack_pkt            = '0;
+    ack_pkt.kind       = PK_ACK;
+    ack_pkt.beats      = rel_line_t'(1);
+    ack_pkt.last_bytes = (LINE_LOG + 1)'(ACK_FRAME_BYTES);
+    ack_pkt.free_chunk = 1'b0;
+    ack_pkt.qpn        = ack_head.qpn;
+    ack_pkt.opcode     = OP_ACK;
+    ack_pkt.psn        = ack_head.psn;
+    ack_pkt.msn        = ack_head.msn;
+    ack_pkt.sack       = ack_head.sack;
+  end
+
+  // NEW-DATA CHUNKS IN ISSUE ORDER
+  logic              desc_valid;
+  nv_pg_desc_t       desc_head;
+  logic              desc_pop;
+  did_t              cursor_id;
+  npkt_t             cursor_index;
+  nv_pg_pkt_t        data_pkt;
+  logic        [1:0] data_age;
+  logic              data_ready;
+  logic              data_take;
+  logic              data_skip;
+  nv_pg_desc_t       desc_in;
+
+  assign desc_in.chunk     = commit;
+  assign desc_in.line_base = commit_line;
+
+  nv_pkt_gen_ramq #(
+      .T    (nv_pg_desc_t),
+      .DEPTH(NDATA)
+  ) u_desc_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (commit_valid && !commit.retx),
+      .in_data  (desc_in),
+      .out_valid(desc_valid),
+      .out_ready(desc_pop),
+      .out_data (desc_head)
+  );
+
+  nv_pkt_gen_setup u_data_setup (
+      .clk  (clk),
+      .desc (desc_head),
+      .index(cursor_index),
+      .pkt  (data_pkt)
+  );
+
+  // RESEND CHUNKS IN ISSUE ORDER
+  nv_pg_desc_t             retx_desc        [NRETX];
+  logic                    retx_valid;
+  logic                    retx_order_ready;
+  retx_slot_t              retx_head;
+  logic                    retx_pop;
+  nv_pg_pkt_t              retx_pkt;
+  logic        [      1:0] retx_age;
+  logic                    retx_ready;
+  logic                    retx_take;
+  logic                    retx_skip;
+  logic                    retx_done;
+  logic                    retx_err;
+  logic        [NDATA-1:0] data_done_vec;
+  logic        [NDATA-1:0] data_err_vec;
+  logic                    data_done;
+  logic                    data_err;
+
+  // One entry a slot, so the queue never fills.
+  /* verilator lint_off PINCONNECTEMPTY */
+  nv_fifo #(
+      .T    (retx_slot_t),
+      .DEPTH(NRETX)
+  ) u_retx_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (commit_valid && commit.retx),
+      .in_ready (retx_order_ready),
+      .in_data  (commit.slot),
+      .out_valid(retx_valid),
+      .out_ready(retx_pop),
+      .out_data (retx_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    if (commit_valid && commit.retx) begin
+      retx_desc[rs_t'(commit.slot)] <= desc_in;
+    end
+  end
+
+  nv_pkt_gen_setup u_retx_setup (
+      .clk  (clk),
+      .desc (retx_desc[rs_t'(retx_head)]),
+      .index('0),
+      .pkt  (retx_pkt)
+  );
+
+  // EMITTER
+  logic                      em_active;
+  logic                      em_load;
+  rel_line_t                 em_beat;
+  // The load flag of the packet is copied into em_load, which the load slot clears.
+  /* verilator lint_off UNUSEDSIGNAL */
+  nv_pg_pkt_t                em;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [REL_LINE_W:0] rel;
+  logic                      f0_read;
+  logic                      f0_emit;
+  logic                      f0_first;
+  logic                      f0_last;
+  logic                      boundary;
+  logic                      em_frees_data;
+  logic                      em_frees_retx;
+  logic                      em_holds_data_free;
+  stg_addr_t                 line_sum;
+  stg_addr_t                 line_abs;
+  nv_pg_pkt_t                next_pkt;
+
+  assign rel      = em_load ? ((REL_LINE_W + 1)'(em.first_slot) - 1'b1)
+                            : ((REL_LINE_W + 1)'(em.first_slot) + (REL_LINE_W + 1)'(em_beat));
+  assign f0_emit = em_active && !em_load;
+  assign f0_read  = em_active && (em_load || (em.has_payload &&
+      (rel >= (REL_LINE_W + 1)'(em.first_line)) && (rel <= (REL_LINE_W + 1)'(em.last_line))));
+  assign f0_first = f0_emit && (em_beat == '0);
+  assign f0_last = f0_emit && (em_beat == em.beats - 1'b1);
+  assign boundary = !em_active || f0_last;
+
+  assign line_sum = em.line_base + stg_addr_t'(rel);
+  assign line_abs = ((em.kind == PK_DATA) && (32'(line_sum) >= DATA_LINES)) ?
+      line_sum - stg_addr_t'(DATA_LINES) : line_sum;
+
+  // Candidates are valid once their setup inputs have been steady for two cycles.
+  always_comb begin
+    retx_done = 1'b0;
+    retx_err  = 1'b0;
+    for (int slot = 0; slot < NRETX; slot++) begin
+      if (rs_t'(retx_head) == rs_t'(slot)) begin
+        retx_done = chunk_done[NDATA+slot];
+        retx_err  = chunk_err[NDATA+slot];
+      end
+    end
+  end
+
+  assign data_done_vec      = chunk_done[NDATA-1:0];
+  assign data_err_vec       = chunk_err[NDATA-1:0];
+  assign data_done          = data_done_vec[cursor_id];
+  assign data_err           = data_err_vec[cursor_id];
+
+  assign ack_take           = en && boundary && ack_valid;
+  assign retx_ready         = retx_valid && (retx_age == 2'(AGE_READY)) && retx_done && !retx_err;
+  assign data_ready         = desc_valid && (data_age == 2'(AGE_READY)) && data_done && !data_err;
+  assign retx_take          = en && boundary && !ack_valid && retx_ready;
+  assign data_take          = en && boundary && !ack_valid && !retx_ready && data_ready;
+  assign next_pkt           = ack_valid ? ack_pkt : (retx_ready ? retx_pkt : data_pkt);
+
+  assign em_frees_data      = en && f0_last && em.free_chunk && (em.kind == PK_DATA);
+  assign em_frees_retx      = en && f0_last && em.free_chunk && (em.kind == PK_RETX);
+  assign em_holds_data_free = em_active && em.free_chunk && (em.kind == PK_DATA);
+
+  // A chunk with a read error leaves staging unsent, in its turn.
+  assign data_skip          = desc_valid && data_done && data_err && !em_holds_data_free;
+  assign retx_skip          = retx_valid && retx_done && retx_err && !em_frees_retx;
+
+  assign desc_pop           = data_skip || (data_take && data_pkt.free_chunk);
+  assign retx_pop           = retx_skip || retx_take;
+  assign data_free          = em_frees_data || data_skip;
+  assign retx_free          = em_frees_retx || retx_skip;
+  assign retx_free_slot     = retx_skip ? retx_head : em.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_active    <= 1'b0;
+      em_load      <= 1'b0;
+      em_beat      <= '0;
+      cursor_id    <= '0;
+      cursor_index <= '0;
+      data_age     <= '0;
+      retx_age     <= '0;
+    end else begin
+      if (en && em_active) begin
+        if (em_load) begin
+          em_load <= 1'b0;
+        end else begin
+          em_beat <= em_beat + 1'b1;
+        end
+        if (f0_last) begin
+          em_active <= 1'b0;
+        end
+      end
+      if (ack_take || retx_take || data_take) begin
+        em_active <= 1'b1;
+        em_load   <= next_pkt.load;
+        em_beat   <= '0;
+      end
+
+      if (desc_pop) begin
+        cursor_id    <= (cursor_id == did_t'(NDATA - 1)) ? '0 : cursor_id + 1'b1;
+        cursor_index <= '0;
+      end else if (data_take) begin
+        cursor_index <= cursor_index + 1'b1;
+      end
+
+      if (!desc_valid || desc_pop || data_take) begin
+        data_age <= '0;
+      end else if (data_age != 2'(AGE_READY)) begin
+        data_age <= data_age + 1'b1;
+      end
+      if (!retx_valid || retx_pop) begin
+        retx_age <= '0;
+      end else if (retx_age != 2'(AGE_READY)) begin
+        retx_age <= retx_age + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ack_take || retx_take || data_take) begin
+      em <= next_pkt;
+    end
+  end
+
+  // F0 TO F1
+  logic        tmpl_re;
+  nv_pg_tmpl_t tmpl_rdata;
+  logic        f1_valid;
+  slot_cmd_t   f1;
+  hdr_fields_t f1_hdr;
+  slot_cmd_t   f0_cmd;
+  hdr_fields_t f0_hdr;
+
+  assign f0_cmd.read       = f0_read;
+  assign f0_cmd.emit       = f0_emit;
+  assign f0_cmd.first      = f0_first;
+  assign f0_cmd.last       = f0_last;
+  assign f0_cmd.rot        = em.rot;
+  assign f0_cmd.keep_bytes = f0_last ? em.last_bytes : (LINE_LOG + 1)'(LINE_BYTES);
+  assign f0_hdr.kind       = em.kind;
+  assign f0_hdr.qpn        = em.qpn;
+  assign f0_hdr.opcode     = em.opcode;
+  assign f0_hdr.psn        = em.psn;
+  assign f0_hdr.msn        = em.msn;
+  assign f0_hdr.offset     = em.offset;
+  assign f0_hdr.len        = em.len;
+  assign f0_hdr.sack       = em.sack;
+
+  assign stg_re            = en && f0_read;
+  assign stg_raddr         = line_abs;
+  assign tmpl_re           = en && f0_first;
+
+  nv_ram_1r1w #(
+      .DEPTH(CFG.num_qp),
+      .WIDTH($bits(nv_pg_tmpl_t))
+  ) u_tmpl (
+      .clk  (clk),
+      .we   (tmpl_wr_valid),
+      .waddr(tmpl_wr.qpn[QW-1:0]),
+      .wdata({tmpl_wr.peer_qpn, tmpl_wr.peer_ip}),
+      .re   (tmpl_re),
+      .raddr(em.qpn[QW-1:0]),
+      .rdata(tmpl_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid <= 1'b0;
+    end else if (en) begin
+      f1_valid <= em_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      f1     <= f0_cmd;
+      f1_hdr <= f0_hdr;
+    end
+  end
+
+  // F1: ROTATE AND CHECKSUM SUM
+  logic [DATA_W-1:0] rotated;
+  logic [      15:0] ip_total;
+  logic [      19:0] f1_sum;
+
+  nv_pkt_gen_rotate u_rotate (
+      .clk     (clk),
+      .en      (en),
+      .in_data (f1.read ? stg_rdata : '0),
+      .in_rot  (f1.rot),
+      .out_data(rotated)
+  );
+
+  assign ip_total = (f1_hdr.kind == PK_ACK) ?
+      16'(IP_HDR_BYTES + UDP_HDR_BYTES + ACK_HDR_BYTES) :
+      16'(IP_HDR_BYTES + UDP_HDR_BYTES + DATA_HDR_BYTES) + 16'(f1_hdr.len);
+  // Constant words: version and IHL, flags with DF, TTL 64 and protocol 17
+  assign f1_sum = 20'h0_4500 + 20'h0_4000 + 20'h0_4011 + 20'(ip_total) + 20'(csr.local_ip[31:16]) + 20'(csr.local_ip[15:0]) +
+      20'(tmpl_rdata.peer_ip[31:16]) + 20'(tmpl_rdata.peer_ip[15:0]);
+
+  // F2: CHECKSUM FOLD
+  logic               f2_valid;
+  slot_cmd_t          f2;
+  hdr_fields_t        f2_hdr;
+  nv_pg_tmpl_t        f2_tmpl;
+  logic        [19:0] f2_sum;
+  logic        [16:0] fold_once;
+  logic        [15:0] fold_twice;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_valid <= 1'b0;
+    end else if (en) begin
+      f2_valid <= f1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      f2      <= f1;
+      f2_hdr  <= f1_hdr;
+      f2_tmpl <= tmpl_rdata;
+      f2_sum  <= f1_sum;
+    end
+  end
+
+  assign fold_once  = 17'(f2_sum[15:0]) + 17'(f2_sum[19:16]);
+  assign fold_twice = fold_once[15:0] + 16'(fold_once[16]);
+
+  // F3: MERGE AND HEADER
+  logic                     f3_valid;
+  // The read flag of a slot is spent at F1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cmd_t                f3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hdr_fields_t              f3_hdr;
+  nv_pg_tmpl_t              f3_tmpl;
+  logic        [      15:0] f3_checksum;
+  logic        [DATA_W-1:0] previous;
+  logic        [ HDR_W-1:0] header;
+  logic        [DATA_W-1:0] merged;
+  logic        [KEEP_W-1:0] keep;
+  int                       header_bytes;
+  out_beat_t                out_in;
+  logic                     out_push;
+  logic                     out_valid;
+  out_beat_t                out_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f3_valid <= 1'b0;
+    end else if (en) begin
+      f3_valid <= f2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      f3          <= f2;
+      f3_hdr      <= f2_hdr;
+      f3_tmpl     <= f2_tmpl;
+      f3_checksum <= ~fold_twice;
+    end
+    if (en && f3_valid) begin
+      previous <= rotated;
+    end
+  end
+
+  // Frame bytes 0 to 65, byte n at [8n+7:8n]
+  always_comb begin
+    logic [15:0] ip_len;
+    logic [15:0] udp_len;
+    logic [15:0] src_port;
+    header = '0;
+    ip_len   = (f3_hdr.kind == PK_ACK) ? 16'(IP_HDR_BYTES + UDP_HDR_BYTES + ACK_HDR_BYTES) :
+        16'(IP_HDR_BYTES + UDP_HDR_BYTES + DATA_HDR_BYTES) + 16'(f3_hdr.len);
+    udp_len = ip_len - 16'(IP_HDR_BYTES);
+    src_port = 16'hC000 + 16'(f3_hdr.qpn);
+    for (int i = 0; i < 6; i++) begin
+      header[8*i+:8]     = csr.gw_mac[8*(5-i)+:8];
+      header[8*(6+i)+:8] = csr.local_mac[8*(5-i)+:8];
+    end
+    header[8*12+:8] = ETH_TYPE_IPV4[15:8];
+    header[8*13+:8] = ETH_TYPE_IPV4[7:0];
+    header[8*14+:8] = 8'h45;
+    header[8*16+:8] = ip_len[15:8];
+    header[8*17+:8] = ip_len[7:0];
+    header[8*20+:8] = 8'h40;
+    header[8*22+:8] = 8'd64;
+    header[8*23+:8] = IP_PROTO_UDP;
+    header[8*24+:8] = f3_checksum[15:8];
+    header[8*25+:8] = f3_checksum[7:0];
+    for (int i = 0; i < 4; i++) begin
+      header[8*(26+i)+:8] = csr.local_ip[8*(3-i)+:8];
+      header[8*(30+i)+:8] = f3_tmpl.peer_ip[8*(3-i)+:8];
+    end
+    header[8*34+:8] = src_port[15:8];
+    header[8*35+:8] = src_port[7:0];
+    header[8*36+:8] = csr.udp_port[15:8];
+    header[8*37+:8] = csr.udp_port[7:0];
+    header[8*38+:8] = udp_len[15:8];
+    header[8*39+:8] = udp_len[7:0];
+    header[8*42+:8] = f3_hdr.opcode;
+    for (int i = 0; i < 3; i++) begin
+      header[8*(43+i)+:8] = f3_tmpl.peer_qpn[8*(2-i)+:8];
+      header[8*(47+i)+:8] = f3_hdr.psn[8*(2-i)+:8];
+    end
+    header[8*50+:8] = f3_hdr.msn[15:8];
+    header[8*51+:8] = f3_hdr.msn[7:0];
+    if (f3_hdr.kind == PK_ACK) begin
+      for (int i = 0; i < 8; i++) begin
+        header[8*(58+i)+:8] = f3_hdr.sack[8*(7-i)+:8];
+      end
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        header[8*(54+i)+:8] = f3_hdr.offset[8*(3-i)+:8];
+      end
+    end
+  end
+
+  assign header_bytes = (f3_hdr.kind == PK_ACK) ? ACK_FRAME_BYTES : DATA_HDR_END;
+
+  always_comb begin
+    for (int b = 0; b < KEEP_W; b++) begin
+      logic [7:0] payload;
+      payload = ((b + int'(f3.rot)) < LINE_BYTES) ? previous[8*b+:8] : rotated[8*b+:8];
+      keep[b] = (b < int'(f3.keep_bytes));
+      if (f3.first && (b < header_bytes)) begin
+        merged[8*b+:8] = header[8*b+:8];
+      end else begin
+        merged[8*b+:8] = keep[b] ? payload : 8'h00;
+      end
+    end
+  end
+
+  // OUTPUT
+  assign out_in.data = merged;
+  assign out_in.keep = keep;
+  assign out_in.last = f3.last;
+  assign out_in.kind = f3_hdr.kind;
+  assign out_push    = en && f3_valid && f3.emit;
+
+  // The level of the output buffer is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  nv_fifo #(
+      .T    (out_beat_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (en),
+      .in_data  (out_in),
+      .out_valid(out_valid),
+      .out_ready(tx_tready),
+      .out_data (out_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign tx_tvalid = out_valid;
+  assign tx_tdata  = out_head.data;
+  assign tx_tkeep  = out_head.keep;
+  assign tx_tlast  = out_head.last;
+
+  assign pkt_start = ack_take || retx_take || data_take;
+  assign pkt_sent  = tx_tvalid && tx_tready && tx_tlast;
+
+  assign cnt_data  = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_DATA);
+  assign cnt_retx  = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_RETX);
+  assign cnt_ack   = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_ACK);
+
+`ifndef SYNTHESIS
+  a_retx_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_valid && commit.retx |-> retx_order_ready);
+  a_tx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
+      tx_tdata
+  ) && $stable(
+      tx_tkeep
+  ) && $stable(
+      tx_tlast
+  ));
+  a_tkeep_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_tvalid |-> ((tx_tkeep & (tx_tkeep + 1'b1)) == '0) && tx_tkeep[0]);
+  a_tkeep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tlast |-> (tx_tkeep == '1));
+  a_single_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(em_frees_data && data_skip));
+  a_skip_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) data_skip |-> !em_holds_data_free);
+  a_beats_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_active |-> (em.beats != '0) && (32'(em.beats) <= CHUNK_LINES_MAX));
+`endif
+
+endmodule

@@ -1,0 +1,111 @@
+// Show-ahead queue kept in a RAM with a two-entry output buffer
+module nv_pkt_gen_ramq #(
+    parameter type T = logic [11:0],
+    parameter int unsigned DEPTH = 4096,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CW = $clog2(DEPTH + 3)
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic in_valid,
+    input  T     in_data,
+    output logic out_valid,
+    input  logic out_ready,
+    output T     out_data
+);
+
+  localparam int unsigned OUT_DEPTH = 2;
+
+  // RAM PART
+  logic [AW-1:0] wr_ptr;
+  logic [AW-1:0] rd_ptr;
+  logic [CW-1:0] ram_count;
+  logic          ram_we;
+  logic          ram_re;
+  T              ram_rdata;
+  logic          read_pending;
+
+  // OUTPUT BUFFER
+  T              buffer           [OUT_DEPTH];
+  logic          buffer_head;
+  logic [   1:0] buffer_count;
+  logic          pop;
+  logic          bypass;
+  logic          buffer_push;
+  T              buffer_in;
+  logic [   1:0] buffer_after_pop;
+
+  assign out_valid = (buffer_count != 2'd0);
+  assign out_data = buffer[buffer_head];
+  assign pop = out_valid && out_ready;
+  assign buffer_after_pop = buffer_count - 2'(pop);
+
+  // A push goes straight to the buffer when nothing older is in the RAM or on its way out.
+  assign bypass = in_valid && (ram_count == '0) && !read_pending &&
+      (buffer_after_pop < 2'(OUT_DEPTH));
+  assign ram_we = in_valid && !bypass;
+  assign ram_re = (ram_count != '0) && ((buffer_after_pop + 2'(read_pending)) < 2'(OUT_DEPTH));
+
+  assign buffer_push = read_pending || bypass;
+  assign buffer_in = read_pending ? ram_rdata : in_data;
+
+  nv_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(T))
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(wr_ptr),
+      .wdata(in_data),
+      .re   (ram_re),
+      .raddr(rd_ptr),
+      .rdata(ram_rdata)
+  );
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr       <= '0;
+      rd_ptr       <= '0;
+      ram_count    <= '0;
+      read_pending <= 1'b0;
+      buffer_head  <= 1'b0;
+      buffer_count <= '0;
+    end else begin
+      if (ram_we) begin
+        wr_ptr <= (wr_ptr == AW'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
+      end
+      if (ram_re) begin
+        rd_ptr <= (rd_ptr == AW'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+      end
+      ram_count    <= ram_count + CW'(ram_we) - CW'(ram_re);
+      read_pending <= ram_re;
+      if (pop) begin
+        buffer_head <= !buffer_head;
+      end
+      buffer_count <= buffer_count + 2'(buffer_push) - 2'(pop);
+    end
+  end
+
+  // Read data and bypassed pushes never arrive together, so one write slot is enough.
+  always_ff @(posedge clk) begin
+    if (buffer_push) begin
+      buffer[buffer_head^pop^buffer_after_pop[0]] <= buffer_in;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> (ram_count < CW'(DEPTH)));
+  a_push_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_pending && bypass));
+  a_buffer_range :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= 2'(OUT_DEPTH));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+`endif
+
+endmodule

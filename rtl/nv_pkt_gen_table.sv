@@ -1,0 +1,714 @@
+// Transmit tables and the pipeline that applies instructions and service turns
+module nv_pkt_gen_table
+  import nv_pkg::*;
+  import nv_pkt_gen_pkg::*;
+#(
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
+    parameter type instr_t = nv_gen_instr_t,
+    localparam int unsigned QW = $clog2(CFG.num_qp),
+    localparam int unsigned RETX_CNT_W = $clog2(CFG.retx_slots + 1)
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // Instructions
+    input  logic       instr_valid,
+    output logic       instr_ready,
+    input  instr_t     instr,
+    output logic       ack_push_valid,
+    input  logic       ack_push_ready,
+    output nv_pg_ack_t ack_push,
+
+    // tx_next read port
+    input  logic txn_rd_valid,
+    input  qpn_t txn_rd_qpn,
+    output psn_t txn_rd_psn,
+
+    // Read resources
+    input  logic                        data_pop_ok,
+    output logic                        data_reserve,
+    output logic                        data_release,
+    input  logic       [RETX_CNT_W-1:0] retx_avail,
+    input  retx_slot_t                  retx_free_first,
+    input  retx_slot_t                  retx_free_second,
+    output logic                        retx_reserve_pop,
+    output retx_slot_t                  retx_pop_slot,
+    output logic                        retx_reserve_fast,
+    output retx_slot_t                  retx_fast_slot,
+    output logic                        retx_release,
+    output retx_slot_t                  retx_release_slot,
+
+    // Locate datapath, issued at T2 and answered at T7
+    output logic                    loc_valid,
+    output logic        [   QW-1:0] loc_qpn,
+    output psn_t                    loc_psn,
+    output nv_pg_lane_t [LANES-1:0] loc_lanes,
+    output mtu_log_t                loc_mtu_log,
+    output logic                    loc_data,
+    output psn_t                    loc_tx_limit,
+    input  logic                    loc_found,
+    input  msn_t                    loc_msn,
+    input  len_t                    loc_offset,
+    input  len_t                    loc_msg_len,
+    input  addr_t                   loc_addr,
+    input  npkt_t                   loc_npkts,
+    input  logic                    loc_split,
+    input  pkt_len_t                loc_bytes,
+
+    // Chunk commit
+    output logic         commit_valid,
+    output nv_pg_chunk_t commit,
+    output logic         flush_mark_valid,
+    output qpn_t         flush_mark_qpn,
+    output logic         retx_dropped
+);
+
+  localparam int unsigned NQ = CFG.num_qp;
+  localparam int unsigned FIRST_SHADOW = 3;
+  localparam int unsigned LAST_STAGE = 7;
+  localparam int unsigned MASK_W = SACK_W;
+  localparam int unsigned SHIFT_W = $clog2(MASK_W);
+
+  typedef logic [QW-1:0] qidx_t;
+
+  typedef struct packed {
+    nv_pg_op_e   kind;
+    qidx_t       qpn;
+    psn_t        psn_a;
+    psn_t        psn_b;
+    psn_t        psn_c;
+    msn_t        msn;
+    slot_t       slot;
+    mtu_log_t    mtu_log;
+    sack_t       mask;       // rebased to psn_c
+    logic        has_slot;
+    retx_slot_t  retx_slot;
+    logic        snoop_hit;
+    nv_pg_next_t snoop;
+  } t1_t;
+
+  typedef struct packed {
+    nv_pg_op_e        kind;
+    qidx_t            qpn;
+    nv_pg_ctl_t       ctl;
+    nv_pg_pend_t      pend;
+    logic [LANES-1:0] lane_we;
+    nv_pg_lane_t      lane_wdata;
+    nv_pg_next_t      next;
+    logic             data_issue;
+    logic             pick;
+    logic             pick_probe;
+    sack_t            pick_bit;
+    logic             push_retx;
+    logic             has_slot;
+    retx_slot_t       retx_slot;
+    psn_t             open_psn;
+  } t2_t;
+
+  typedef struct packed {
+    nv_pg_op_e   kind;
+    qidx_t       qpn;
+    logic        issue;      // a chunk is expected from the locate datapath
+    logic        retx;
+    logic        probe;
+    logic        killed;     // a later OPEN or FLUSH of the QP passed T2
+    psn_t        psn;
+    nv_pg_ctl_t  ctl;        // una follows later writes
+    nv_pg_next_t next;       // follows every earlier T7 write
+    psn_t        open_psn;
+    logic        has_slot;
+    retx_slot_t  retx_slot;
+  } shadow_t;
+
+  // INIT SWEEP
+  qidx_t sweep_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_addr <= '0;
+      init_done  <= 1'b0;
+    end else if (!init_done) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == QW'(NQ - 1)) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // PIPELINE REGISTERS
+  logic                    t1_valid;
+  t1_t                     t1;
+  logic                    t2_valid;
+  t2_t                     t2;
+  logic                    stage_valid      [FIRST_SHADOW:LAST_STAGE];
+  shadow_t                 stage            [FIRST_SHADOW:LAST_STAGE];
+  nv_pg_lane_t [LANES-1:0] t2_lanes;
+
+  // Last write at T2, for reads issued in the same cycle
+  logic                    wb_valid;
+  qidx_t                   wb_qpn;
+  nv_pg_ctl_t              wb_ctl;
+  nv_pg_pend_t             wb_pend;
+  logic        [LANES-1:0] wb_lane_we;
+  nv_pg_lane_t             wb_lane_wdata;
+
+  // T7 write of the next word
+  logic                    t7_write;
+  qidx_t                   t7_qpn;
+  nv_pg_next_t             t7_next;
+
+  // RINGS
+  logic                    retx_ring_valid;
+  qidx_t                   retx_ring_qpn;
+  logic                    data_ring_valid;
+  qidx_t                   data_ring_qpn;
+  logic                    data_ring_push;
+
+  // T0 SELECT
+  nv_pg_op_e               instr_kind;
+  logic                    instr_table_op;
+  logic                    take_instr;
+  logic                    t1_may_fast;
+  logic                    retx_pop_allowed;
+  logic                    pop_retx;
+  logic                    pop_data;
+  logic                    t0_valid;
+  nv_pg_op_e               t0_kind;
+  qidx_t                   t0_qpn;
+  psn_t                    rebase_dist;
+  psn_t                    rebase_back;
+  sack_t                   t0_mask;
+
+  always_comb begin
+    instr_table_op = 1'b1;
+    instr_kind     = OPK_OPEN;
+    unique case (instr.op)
+      GI_OPEN:   instr_kind = OPK_OPEN;
+      GI_POST:   instr_kind = OPK_POST;
+      GI_UPDATE: instr_kind = OPK_UPDATE;
+      GI_PROBE:  instr_kind = OPK_PROBE;
+      GI_FLUSH:  instr_kind = OPK_FLUSH;
+      default:   instr_table_op = 1'b0;
+    endcase
+  end
+
+  assign instr_ready = init_done && ((instr.op != GI_ACK) || ack_push_ready);
+  assign ack_push_valid = instr_valid && init_done && (instr.op == GI_ACK);
+  assign ack_push = '{qpn: instr.qpn, psn: instr.psn_a, msn: instr.msn, sack: instr.mask};
+  assign take_instr = instr_valid && instr_ready && instr_table_op;
+
+  // A resend pop leaves the first free slot to a POST, UPDATE or PROBE at T1, any of which
+  // issues a pending resend of its QP itself, so resends move while instructions fill T0.
+  assign t1_may_fast      = t1_valid &&
+      ((t1.kind == OPK_POST) || (t1.kind == OPK_UPDATE) || (t1.kind == OPK_PROBE));
+  assign retx_pop_allowed = t1_may_fast ? (int'(retx_avail) >= 2) : (int'(retx_avail) >= 1);
+  assign pop_retx = init_done && !take_instr && retx_ring_valid && retx_pop_allowed;
+  assign pop_data = init_done && !take_instr && !pop_retx && data_ring_valid && data_pop_ok;
+
+  assign t0_valid = take_instr || pop_retx || pop_data;
+  assign t0_kind = take_instr ? instr_kind : (pop_retx ? OPK_RETX_TURN : OPK_DATA_TURN);
+  assign t0_qpn = take_instr ? qidx_t'(instr.qpn) : (pop_retx ? retx_ring_qpn : data_ring_qpn);
+
+  assign data_reserve = pop_data;
+  assign retx_reserve_pop = pop_retx;
+  assign retx_pop_slot = t1_may_fast ? retx_free_second : retx_free_first;
+
+  // Resend mask moved from base psn_a to base psn_c
+  assign rebase_dist = instr.psn_a - instr.psn_c;
+  assign rebase_back = instr.psn_c - instr.psn_a;
+
+  always_comb begin
+    t0_mask = '0;
+    if (!rebase_dist[PSN_W-1]) begin
+      if (rebase_dist < psn_t'(MASK_W)) begin
+        t0_mask = instr.mask << rebase_dist[SHIFT_W-1:0];
+      end
+    end else if (rebase_back < psn_t'(MASK_W)) begin
+      t0_mask = instr.mask >> rebase_back[SHIFT_W-1:0];
+    end
+  end
+
+  // TABLES
+  logic                    sweeping;
+  nv_pg_ctl_t              ctl_rdata;
+  nv_pg_pend_t             pend_rdata;
+  nv_pg_next_t             next_rdata;
+  nv_pg_lane_t [LANES-1:0] lane_rdata;
+  qidx_t                   t2_waddr;
+  qidx_t                   t7_waddr;
+
+  assign sweeping = !init_done;
+  assign t2_waddr = sweeping ? sweep_addr : t2.qpn;
+  assign t7_waddr = sweeping ? sweep_addr : t7_qpn;
+
+  nv_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH($bits(nv_pg_ctl_t))
+  ) u_ctl (
+      .clk  (clk),
+      .we   (sweeping || t2_valid),
+      .waddr(t2_waddr),
+      .wdata(sweeping ? '0 : t2.ctl),
+      .re   (t0_valid),
+      .raddr(t0_qpn),
+      .rdata(ctl_rdata)
+  );
+
+  nv_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH($bits(nv_pg_pend_t))
+  ) u_pend (
+      .clk  (clk),
+      .we   (sweeping || t2_valid),
+      .waddr(t2_waddr),
+      .wdata(sweeping ? '0 : t2.pend),
+      .re   (t0_valid),
+      .raddr(t0_qpn),
+      .rdata(pend_rdata)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    nv_ram_1r1w #(
+        .DEPTH(NQ),
+        .WIDTH($bits(nv_pg_lane_t))
+    ) u_lane (
+        .clk  (clk),
+        .we   (sweeping || (t2_valid && t2.lane_we[lane])),
+        .waddr(t2_waddr),
+        .wdata(sweeping ? '0 : t2.lane_wdata),
+        .re   (t0_valid),
+        .raddr(t0_qpn),
+        .rdata(lane_rdata[lane])
+    );
+  end
+
+  nv_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH($bits(nv_pg_next_t))
+  ) u_next (
+      .clk  (clk),
+      .we   (sweeping || t7_write),
+      .waddr(t7_waddr),
+      .wdata(sweeping ? '0 : t7_next),
+      .re   (t0_valid),
+      .raddr(t0_qpn),
+      .rdata(next_rdata)
+  );
+
+  // Copy of tx_next for the protocol pipeline
+  nv_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH(PSN_W)
+  ) u_next_copy (
+      .clk  (clk),
+      .we   (sweeping || t7_write),
+      .waddr(t7_waddr),
+      .wdata(sweeping ? '0 : t7_next.tx_next),
+      .re   (txn_rd_valid),
+      .raddr(qidx_t'(txn_rd_qpn)),
+      .rdata(txn_rd_psn)
+  );
+
+  // T0 TO T1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid <= 1'b0;
+    end else begin
+      t1_valid <= t0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    t1.kind      <= t0_kind;
+    t1.qpn       <= t0_qpn;
+    t1.psn_a     <= instr.psn_a;
+    t1.psn_b     <= instr.psn_b;
+    t1.psn_c     <= instr.psn_c;
+    t1.msn       <= instr.msn;
+    t1.slot      <= instr.slot;
+    t1.mtu_log   <= instr.mtu_log;
+    t1.mask      <= t0_mask;
+    t1.has_slot  <= pop_retx;
+    t1.retx_slot <= retx_pop_slot;
+    t1.snoop_hit <= t7_write && (t7_qpn == t0_qpn);
+    t1.snoop     <= t7_next;
+  end
+
+  // T1 FORWARDING
+  logic                    fwd_t2;
+  logic                    fwd_wb;
+  nv_pg_ctl_t              f_ctl;
+  nv_pg_pend_t             f_pend;
+  nv_pg_next_t             f_next;
+  nv_pg_lane_t [LANES-1:0] f_lanes;
+
+  assign fwd_t2 = t2_valid && (t2.qpn == t1.qpn);
+  assign fwd_wb = wb_valid && (wb_qpn == t1.qpn);
+  assign f_ctl  = fwd_t2 ? t2.ctl : (fwd_wb ? wb_ctl : ctl_rdata);
+  assign f_pend = fwd_t2 ? t2.pend : (fwd_wb ? wb_pend : pend_rdata);
+
+  always_comb begin
+    if (t7_write && (t7_qpn == t1.qpn)) begin
+      f_next = t7_next;
+    end else if (t1.snoop_hit) begin
+      f_next = t1.snoop;
+    end else begin
+      f_next = next_rdata;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (fwd_t2 && t2.lane_we[lane]) begin
+        f_lanes[lane] = t2.lane_wdata;
+      end else if (fwd_wb && wb_lane_we[lane]) begin
+        f_lanes[lane] = wb_lane_wdata;
+      end else begin
+        f_lanes[lane] = lane_rdata[lane];
+      end
+    end
+  end
+
+  // T1 APPLY
+  psn_t                    una_advance;
+  sack_t                   kept_mask;
+  nv_pg_ctl_t              n_ctl;
+  nv_pg_pend_t             n_pend;
+  logic        [LANES-1:0] n_lane_we;
+  nv_pg_lane_t             n_lane_wdata;
+  logic                    n_work;
+  logic                    n_fast;
+  logic                    n_pick;
+  logic                    n_pick_probe;
+  sack_t                   n_pick_bit;
+  logic                    n_remaining;
+  logic                    n_push_retx;
+  logic                    n_data_issue;
+
+  assign una_advance = t1.psn_c - f_ctl.una;
+  assign kept_mask   = (una_advance < psn_t'(MASK_W)) ? (f_pend.mask >> una_advance[SHIFT_W-1:0]) : '0;
+
+  always_comb begin
+    n_ctl        = f_ctl;
+    n_pend       = f_pend;
+    n_lane_we    = '0;
+    n_lane_wdata = '0;
+
+    unique case (t1.kind)
+      OPK_OPEN: begin
+        n_ctl.tx_limit = t1.psn_a;
+        n_ctl.una      = t1.psn_a;
+        n_ctl.mtu_log  = t1.mtu_log;
+        n_ctl.enabled  = 1'b1;
+        n_pend.mask    = '0;
+        n_pend.probe   = 1'b0;
+        n_lane_we      = '1;
+      end
+      OPK_POST: begin
+        n_ctl.tx_limit     = t1.psn_b;
+        n_lane_we[t1.slot] = 1'b1;
+        n_lane_wdata.valid = 1'b1;
+        n_lane_wdata.start = t1.psn_a;
+        n_lane_wdata.msn   = t1.msn;
+      end
+      OPK_UPDATE: begin
+        n_ctl.tx_limit = t1.psn_b;
+        n_ctl.una      = t1.psn_c;
+        n_pend.mask    = kept_mask | (f_ctl.enabled ? t1.mask : '0);
+      end
+      OPK_PROBE: begin
+        if (f_ctl.enabled) begin
+          n_pend.probe     = 1'b1;
+          n_pend.probe_psn = t1.psn_a;
+        end
+      end
+      OPK_FLUSH: begin
+        n_ctl.tx_limit = f_next.tx_next;
+        n_ctl.enabled  = 1'b0;
+        n_pend.mask    = '0;
+        n_pend.probe   = 1'b0;
+      end
+      default: ;
+    endcase
+
+    // Resend pick: the probe first, then the lowest PSN
+    n_work       = (n_pend.mask != '0) || n_pend.probe;
+    n_fast       = t1_may_fast && (int'(retx_avail) >= 1);
+    n_pick       = n_ctl.enabled && n_work && ((t1.kind == OPK_RETX_TURN) || n_fast);
+    n_pick_probe = n_pick && n_pend.probe;
+    n_pick_bit   = (n_pick && !n_pend.probe) ? (n_pend.mask & (~n_pend.mask + 1'b1)) : '0;
+    if (n_pick_probe) begin
+      n_pend.probe = 1'b0;
+    end
+    n_pend.mask = n_pend.mask & ~n_pick_bit;
+    n_remaining = (n_pend.mask != '0) || n_pend.probe;
+
+    n_push_retx = 1'b0;
+    if (t1.kind == OPK_RETX_TURN) begin
+      n_pend.on_ring = n_ctl.enabled && n_remaining;
+      n_push_retx    = n_pend.on_ring;
+    end else if (t1_may_fast && !f_pend.on_ring && n_ctl.enabled && n_remaining) begin
+      n_pend.on_ring = 1'b1;
+      n_push_retx    = 1'b1;
+    end
+
+    n_data_issue = (t1.kind == OPK_DATA_TURN) && f_ctl.enabled &&
+        psn_lt(f_next.tx_next, f_ctl.tx_limit);
+  end
+
+  assign retx_reserve_fast = t1_valid && n_pick && (t1.kind != OPK_RETX_TURN);
+  assign retx_fast_slot    = retx_free_first;
+
+  // T1 TO T2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_valid <= 1'b0;
+      wb_valid <= 1'b0;
+    end else begin
+      t2_valid <= t1_valid;
+      wb_valid <= t2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    t2.kind       <= t1.kind;
+    t2.qpn        <= t1.qpn;
+    t2.ctl        <= n_ctl;
+    t2.pend       <= n_pend;
+    t2.lane_we    <= n_lane_we;
+    t2.lane_wdata <= n_lane_wdata;
+    t2.next       <= f_next;
+    t2.data_issue <= n_data_issue;
+    t2.pick       <= n_pick;
+    t2.pick_probe <= n_pick_probe;
+    t2.pick_bit   <= n_pick_bit;
+    t2.push_retx  <= t1_valid && n_push_retx;
+    t2.has_slot   <= t1.has_slot || retx_reserve_fast;
+    t2.retx_slot  <= t1.has_slot ? t1.retx_slot : retx_free_first;
+    t2.open_psn   <= t1.psn_a;
+    t2_lanes      <= f_lanes;
+    wb_qpn        <= t2.qpn;
+    wb_ctl        <= t2.ctl;
+    wb_pend       <= t2.pend;
+    wb_lane_we    <= t2.lane_we;
+    wb_lane_wdata <= t2.lane_wdata;
+  end
+
+  // T2 PSN OF THE TURN
+  logic [SHIFT_W-1:0] pick_index;
+  psn_t               t2_psn;
+
+  always_comb begin
+    pick_index = '0;
+    for (int bit_index = 0; bit_index < MASK_W; bit_index++) begin
+      if (t2.pick_bit[bit_index]) begin
+        pick_index = pick_index | SHIFT_W'(bit_index);
+      end
+    end
+  end
+
+  always_comb begin
+    if (t2.kind == OPK_DATA_TURN) begin
+      t2_psn = t2.next.tx_next;
+    end else if (t2.pick_probe) begin
+      t2_psn = t2.pend.probe_psn;
+    end else begin
+      t2_psn = t2.ctl.una + psn_t'(pick_index);
+    end
+  end
+
+  assign loc_valid    = t2_valid && (t2.data_issue || t2.pick);
+  assign loc_qpn      = t2.qpn;
+  assign loc_psn      = t2_psn;
+  assign loc_lanes    = t2_lanes;
+  assign loc_mtu_log  = t2.ctl.mtu_log;
+  assign loc_data     = (t2.kind == OPK_DATA_TURN);
+  assign loc_tx_limit = t2.ctl.tx_limit;
+
+  // RESEND RING
+  nv_pkt_gen_ramq #(
+      .T    (qidx_t),
+      .DEPTH(NQ)
+  ) u_retx_ring (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (t2_valid && t2.push_retx),
+      .in_data  (t2.qpn),
+      .out_valid(retx_ring_valid),
+      .out_ready(pop_retx),
+      .out_data (retx_ring_qpn)
+  );
+
+  // SHADOW STAGES T3 TO T7
+  // Each stage follows T7 writes of the next word, and the una, OPEN and FLUSH of later ops at T2.
+  shadow_t t3_in;
+
+  always_comb begin
+    t3_in.kind      = t2.kind;
+    t3_in.qpn       = t2.qpn;
+    t3_in.issue     = t2.data_issue || t2.pick;
+    t3_in.retx      = t2.pick;
+    t3_in.probe     = t2.pick_probe;
+    t3_in.killed    = 1'b0;
+    t3_in.psn       = t2_psn;
+    t3_in.ctl       = t2.ctl;
+    t3_in.next      = (t7_write && (t7_qpn == t2.qpn)) ? t7_next : t2.next;
+    t3_in.open_psn  = t2.open_psn;
+    t3_in.has_slot  = t2.has_slot;
+    t3_in.retx_slot = t2.retx_slot;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = FIRST_SHADOW; s <= LAST_STAGE; s++) begin
+        stage_valid[s] <= 1'b0;
+      end
+    end else begin
+      stage_valid[FIRST_SHADOW] <= t2_valid;
+      for (int s = FIRST_SHADOW + 1; s <= LAST_STAGE; s++) begin
+        stage_valid[s] <= stage_valid[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage[FIRST_SHADOW] <= t3_in;
+    for (int s = FIRST_SHADOW + 1; s <= LAST_STAGE; s++) begin
+      stage[s] <= stage[s-1];
+      if (t2_valid && (t2.qpn == stage[s-1].qpn)) begin
+        stage[s].ctl.una <= t2.ctl.una;
+        if ((t2.kind == OPK_OPEN) || (t2.kind == OPK_FLUSH)) begin
+          stage[s].killed <= 1'b1;
+        end
+      end
+      if (t7_write && (t7_qpn == stage[s-1].qpn)) begin
+        stage[s].next <= t7_next;
+      end
+    end
+  end
+
+  // T7 COMMIT
+  shadow_t                 s7;
+  logic                    s7_valid;
+  logic                    s7_data;
+  logic                    data_ok;
+  logic                    retx_live;
+  logic                    retx_in_bounds;
+  logic                    retx_ok;
+  psn_t                    new_tx_next;
+  logic                    eligible;
+  logic      [ LINE_LOG:0] line_sum_low;
+  logic      [PKT_LEN_W:0] line_span;
+  line_cnt_t               lines_total;
+  line_cnt_t               lines_to_page;
+
+  assign s7 = stage[LAST_STAGE];
+  assign s7_valid = stage_valid[LAST_STAGE];
+  assign s7_data = s7_valid && (s7.kind == OPK_DATA_TURN);
+  assign data_ok = s7_data && s7.issue && !s7.killed && loc_found && (s7.psn == s7.next.tx_next);
+
+  assign retx_live = s7_valid && s7.retx && s7.issue && !s7.killed;
+  assign retx_in_bounds = loc_found && (s7.probe || !psn_lt(
+      s7.psn, s7.ctl.una
+  )) && psn_lt(
+      s7.psn, s7.next.tx_next
+  );
+  assign retx_ok = retx_live && retx_in_bounds;
+  assign retx_dropped = retx_live && !retx_in_bounds;
+
+  always_comb begin
+    if (data_ok) begin
+      new_tx_next = s7.psn + psn_t'(loc_npkts);
+    end else if (s7.kind == OPK_OPEN) begin
+      new_tx_next = s7.open_psn;
+    end else begin
+      new_tx_next = s7.next.tx_next;
+    end
+  end
+
+  assign eligible = s7.ctl.enabled && !s7.killed && psn_lt(new_tx_next, s7.ctl.tx_limit);
+
+  // A data turn owns its ring entry. Any other op adds the QP only when it is off the ring.
+  always_comb begin
+    t7_write        = s7_valid;
+    t7_qpn          = s7.qpn;
+    t7_next.tx_next = new_tx_next;
+    if (s7_data) begin
+      t7_next.on_ring = eligible;
+      data_ring_push  = eligible;
+    end else begin
+      data_ring_push  = s7_valid && !s7.next.on_ring && eligible;
+      t7_next.on_ring = s7.next.on_ring || data_ring_push;
+    end
+  end
+
+  nv_pkt_gen_ramq #(
+      .T    (qidx_t),
+      .DEPTH(NQ)
+  ) u_data_ring (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (data_ring_push),
+      .in_data  (s7.qpn),
+      .out_valid(data_ring_valid),
+      .out_ready(pop_data),
+      .out_data (data_ring_qpn)
+  );
+
+  // Chunk lines
+  assign line_sum_low      = {1'b0, loc_addr[LINE_LOG-1:0]} + (LINE_LOG + 1)'(LINE_BYTES - 1);
+  assign line_span         = (PKT_LEN_W + 1)'(loc_bytes) + (PKT_LEN_W + 1)'(line_sum_low);
+  assign lines_total       = (loc_bytes == '0) ? '0 : line_cnt_t'(line_span >> LINE_LOG);
+  assign lines_to_page     = line_cnt_t'(PAGE_LINES) - line_cnt_t'(loc_addr[PAGE_LOG-1:LINE_LOG]);
+
+  assign commit_valid      = data_ok || retx_ok;
+  assign commit.retx       = !data_ok;
+  assign commit.slot       = s7.retx_slot;
+  assign commit.qpn        = qpn_t'(s7.qpn);
+  assign commit.psn        = s7.psn;
+  assign commit.msn        = loc_msn;
+  assign commit.offset     = loc_offset;
+  assign commit.msg_len    = loc_msg_len;
+  assign commit.mtu_log    = s7.ctl.mtu_log;
+  assign commit.npkts      = loc_npkts;
+  assign commit.align      = loc_addr[LINE_LOG-1:0];
+  assign commit.line_addr  = loc_addr[ADDR_W-1:LINE_LOG];
+  assign commit.split      = loc_split;
+  assign commit.lines1     = loc_split ? lines_to_page : lines_total;
+  assign commit.lines      = lines_total;
+
+  assign data_release      = s7_data && !data_ok;
+  assign retx_release      = s7_valid && s7.has_slot && !retx_ok;
+  assign retx_release_slot = s7.retx_slot;
+  assign flush_mark_valid  = s7_valid && (s7.kind == OPK_FLUSH);
+  assign flush_mark_qpn    = qpn_t'(s7.qpn);
+
+`ifndef SYNTHESIS
+  a_instr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    instr_valid && !instr_ready |=> instr_valid && $stable(
+      instr
+  ));
+  a_instr_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    instr_valid && instr_ready |-> instr_table_op || (instr.op == GI_ACK));
+  a_instr_qpn_range :
+  assert property (@(posedge clk) disable iff (!rst_n) instr_valid |-> (32'(instr.qpn) < NQ));
+  a_retx_turn_owns_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t1_valid && (t1.kind == OPK_RETX_TURN) |-> f_pend.on_ring);
+  a_data_turn_owns_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t1_valid && (t1.kind == OPK_DATA_TURN) |-> f_next.on_ring);
+  a_data_lane_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s7_data && s7.issue && !s7.killed && (s7.psn == s7.next.tx_next) |-> loc_found);
+  a_one_fast_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retx_reserve_fast && retx_reserve_pop |-> (retx_fast_slot != retx_pop_slot));
+  a_turn_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) retx_live |-> s7.has_slot);
+`endif
+
+endmodule

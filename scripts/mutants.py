@@ -4,7 +4,7 @@
 draw: lines are drawn with shuf from the RTL of the named units and each gets
 the first fault of the fixed operator list that applies to it. New rows are
 appended to the table; rows are never rewritten.
-run: every row whose unit is enabled is applied to a copy of rtl/ and dv/ and
+run: every row whose unit is enabled is applied to a copy of rtl/, syn/ and dv/ and
 its test is run there. The fault is killed when the test fails (assertion,
 check or cycle watchdog). A build error or a wall-clock time-out is not a kill.
 """
@@ -133,7 +133,7 @@ def run_one(row, tests, build, sim, timeout):
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "syn"):
         shutil.copytree(folder, os.path.join(work, folder))
     if not apply_row(row, work):
         return row["id"], "LINE GONE", ""

@@ -1,6 +1,10 @@
 rtl/nv_pkg.sv
 rtl/nv_fifo.sv
 rtl/nv_ram_1r1w.sv
+syn/models/nv_regfile_model.sv
+syn/models/fakeregfile_128x64.sv
+syn/models/fakeregfile_64x64.sv
+syn/models/fakeregfile_32x46.sv
 rtl/nv_pipeline_pkg.sv
 rtl/nv_pipeline_s2.sv
 rtl/nv_pipeline_s3.sv

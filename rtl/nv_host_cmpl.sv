@@ -306,6 +306,8 @@ module nv_host_cmpl
   );
 
   // Copy of the producer index and overrun flag for CQ_STAT
+  // The read waits for the sweep. A reset held low from power-up leaves the CQ_STAT select
+  // unknown until the first clock edge, and the RAM checks its read address at that edge.
   nv_ram_1r1w #(
       .DEPTH(NUM_CQ),
       .WIDTH($bits(cq_stat_t))
@@ -314,7 +316,7 @@ module nv_host_cmpl
       .we   (st_we),
       .waddr(st_waddr),
       .wdata(stat_wdata),
-      .re   (1'b1),
+      .re   (init_done),
       .raddr(cq_stat_cqn[CQ_AW-1:0]),
       .rdata(stat_rdata)
   );

@@ -1,0 +1,630 @@
+// AXI4-Lite register port with configuration, counters and QP command issue
+module nv_host_csr
+  import nv_pkg::*;
+  import nv_host_pkg::*;
+  import nv_regs_pkg::*;
+#(
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
+    parameter int unsigned NUM_UNITS = 5,
+    parameter type cmd_t = nv_host_cmd_t,
+    parameter type rsp_t = nv_host_rsp_t,
+    parameter type setup_t = nv_qp_setup_t,
+    parameter type cq_setup_t = nv_cq_setup_t,
+    localparam int unsigned INC_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [15:0] s_axil_awaddr,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    input  logic [31:0] s_axil_wdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only whole 32-bit writes are defined, so the strobes are ignored.
+    input  logic [ 3:0] s_axil_wstrb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    output logic [ 1:0] s_axil_bresp,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    input  logic [15:0] s_axil_araddr,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+
+    // Configuration
+    output nv_csr_cfg_t csr,
+    output setup_t      setup,
+
+    // QP commands, doorbells and QP_STAT reads
+    output logic cmd_valid,
+    input  logic cmd_ready,
+    output cmd_t cmd,
+    input  logic rsp_valid,
+    input  rsp_t rsp,
+
+    // Completion rings
+    output logic      cq_setup_valid,
+    output cq_setup_t cq_setup,
+    output logic      cq_db_valid,
+    output cqn_t      cq_db_cqn,
+    output idx_t      cq_db_ci,
+    output cqn_t      cq_stat_cqn,
+    input  logic      cq_stat_overrun,
+    input  idx_t      cq_stat_pi,
+
+    // Initialisation
+    input  logic [NUM_UNITS-1:0] unit_init_done,
+    input  logic                 sweep_done,
+    input  logic                 cmpl_init_done,
+    output logic                 init_done,
+
+    // Counter increments
+    input nv_cnt_vec_t                          unit_cnt,
+    input logic        [NUM_CNT-1:0][INC_W-1:0] host_cnt
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned CNT_W = 32;
+  localparam int unsigned SUM_W = INC_W + 2;
+  localparam int unsigned MTU_LOG_MIN = 8;
+  localparam int unsigned MTU_LOG_MAX = 12;
+  localparam int unsigned CQE_LOG = 5;
+  // The completion writer has no done signal for ring commands. It applies one within four
+  // cycles of the pulse, so their write response waits that long to keep accesses in order.
+  localparam int unsigned CQ_SETTLE = 4;
+  localparam int unsigned SETTLE_W = $clog2(CQ_SETTLE + 1);
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_CMD,
+    S_RSP,
+    S_CQ_STAT,
+    S_SETTLE,
+    S_BRESP,
+    S_RRESP
+  } state_e;
+
+  // CHANNEL HOLDING REGISTERS
+  // Each channel is taken into its own register, so the ready outputs come from flops.
+  logic                  aw_full;
+  logic   [        15:0] aw_addr;
+  logic                  w_full;
+  logic   [        31:0] w_data;
+  logic                  ar_full;
+  logic   [        15:0] ar_addr;
+  state_e                state;
+  logic                  serving_write;
+  logic                  prefer_read;
+  logic                  start_write;
+  logic                  start_read;
+  logic   [SETTLE_W-1:0] settle;
+
+  assign s_axil_awready = !aw_full;
+  assign s_axil_wready  = !w_full;
+  assign s_axil_arready = !ar_full;
+  assign start_write    = (state == S_IDLE) && aw_full && w_full && !(ar_full && prefer_read);
+  assign start_read     = (state == S_IDLE) && ar_full && !start_write;
+
+  // REGISTERS
+  logic [31:0] local_mac_lo;
+  logic [31:0] local_mac_hi;
+  logic [31:0] gw_mac_lo;
+  logic [31:0] gw_mac_hi;
+  logic [31:0] local_ip;
+  logic [31:0] udp_port;
+  logic [31:0] timer_div;
+  logic [31:0] timeout_base;
+  logic [31:0] retry_limit;
+  logic [31:0] ack_coalesce;
+  logic [31:0] dup_thresh;
+  logic [31:0] qp_cap;
+  logic [31:0] qp_sq_base_lo;
+  logic [31:0] qp_sq_base_hi;
+  logic [31:0] qp_rq_base_lo;
+  logic [31:0] qp_rq_base_hi;
+  logic [31:0] qp_ring_log;
+  logic [31:0] qp_peer_qpn;
+  logic [31:0] qp_peer_ip;
+  logic [31:0] qp_mtu_log;
+  logic [31:0] qp_sq_psn;
+  logic [31:0] qp_rq_psn;
+  logic [31:0] qp_cq;
+  logic [31:0] qp_stat_sel;
+  logic [31:0] cq_base_lo;
+  logic [31:0] cq_base_hi;
+  logic [31:0] cq_log;
+  logic [CQN_W-1:0] cq_stat_sel;
+  logic [1:0] qp_cmd_status;
+
+  // CONFIGURATION OUTPUTS
+  always_comb begin
+    csr.local_mac    = {local_mac_hi[15:0], local_mac_lo};
+    csr.gw_mac       = {gw_mac_hi[15:0], gw_mac_lo};
+    csr.local_ip     = local_ip;
+    csr.udp_port     = udp_port[15:0];
+    csr.timer_div    = timer_div[15:0];
+    csr.timeout_base = tick_t'(timeout_base);
+    csr.retry_limit  = retry_limit[3:0];
+    csr.ack_coalesce = ack_coalesce[7:0];
+    csr.dup_thresh   = dup_thresh[6:0];
+    csr.qp_cap       = qp_cap[15:0];
+  end
+
+  always_comb begin
+    setup          = '0;
+    setup.sq_base  = {qp_sq_base_hi, qp_sq_base_lo};
+    setup.rq_base  = {qp_rq_base_hi, qp_rq_base_lo};
+    setup.sq_log   = qp_ring_log[NV_QP_RING_LOG_SQ_LOG_LSB+:RING_LOG_W];
+    setup.rq_log   = qp_ring_log[NV_QP_RING_LOG_RQ_LOG_LSB+:RING_LOG_W];
+    setup.peer_qpn = qp_peer_qpn[23:0];
+    setup.peer_ip  = qp_peer_ip;
+    setup.mtu_log  = qp_mtu_log[MTU_LOG_W-1:0];
+    setup.sq_psn   = qp_sq_psn[PSN_W-1:0];
+    setup.rq_psn   = qp_rq_psn[PSN_W-1:0];
+    setup.send_cq  = qp_cq[NV_QP_CQ_SEND_CQ_LSB+:CQN_W];
+    setup.recv_cq  = qp_cq[NV_QP_CQ_RECV_CQ_LSB+:CQN_W];
+  end
+
+  assign cq_stat_cqn = cq_stat_sel;
+
+  // SETUP CHECKS
+  // Registered from the setup registers, which cannot change in the cycle a command is taken.
+  logic setup_ok;
+  logic cq_ok;
+
+  function automatic logic aligned(input addr_t base, input int unsigned bytes_log);
+    return (base & ((addr_t'(1) << bytes_log) - 1'b1)) == '0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_ok <= 1'b0;
+      cq_ok    <= 1'b0;
+    end else begin
+      setup_ok <= (setup.sq_log != '0) && (setup.rq_log != '0) &&
+                  (32'(setup.mtu_log) >= MTU_LOG_MIN) && (32'(setup.mtu_log) <= MTU_LOG_MAX) &&
+                  (32'(setup.send_cq) < CFG.num_cq) && (32'(setup.recv_cq) < CFG.num_cq) &&
+                  aligned(
+          setup.sq_base, 32'(setup.sq_log) + WQE_LOG
+      ) && aligned(
+          setup.rq_base, 32'(setup.rq_log) + WQE_LOG
+      );
+      cq_ok <= (cq_log[RING_LOG_W-1:0] != '0) && aligned(
+          {cq_base_hi, cq_base_lo}, 32'(cq_log[RING_LOG_W-1:0]) + CQE_LOG
+      );
+    end
+  end
+
+  // WRITE DECODE
+  logic [15:0] cmd_qpn_field;
+  logic [ 3:0] cmd_code;
+  logic [15:0] db_qpn_field;
+  logic [ 7:0] db_cq_field;
+  logic        qp_cmd_known;
+  logic        qp_cmd_go;
+  logic        db_go;
+  logic        cq_cmd_go;
+  logic        cq_db_go;
+  logic        own_refused;
+  logic        own_db_ignored;
+  logic [ 1:0] wr_resp;
+  logic        wr_issue;
+  cmd_t        wr_cmd;
+
+  assign cmd_qpn_field = w_data[NV_QP_CMD_QPN_LSB+:NV_QP_CMD_QPN_W];
+  assign cmd_code = w_data[NV_QP_CMD_CMD_LSB+:NV_QP_CMD_CMD_W];
+  assign db_qpn_field = 16'(w_data[NV_SQ_DOORBELL_QPN_LSB+:NV_SQ_DOORBELL_QPN_W]);
+  assign db_cq_field = w_data[NV_CQ_DOORBELL_CQ_LSB+:NV_CQ_DOORBELL_CQ_W];
+  assign qp_cmd_known = ((cmd_code == NV_QP_CMD_OPEN) && setup_ok) || (cmd_code == NV_QP_CMD_RESET);
+  assign qp_cmd_go = init_done && qp_cmd_known && (32'(cmd_qpn_field) < CFG.num_qp);
+  assign db_go = init_done && (32'(db_qpn_field) < CFG.num_qp);
+  assign cq_cmd_go     = init_done && cq_ok &&
+                         (32'(w_data[NV_CQ_CMD_CQ_LSB+:NV_CQ_CMD_CQ_W]) < CFG.num_cq);
+  assign cq_db_go = init_done && (32'(db_cq_field) < CFG.num_cq);
+
+  always_comb begin
+    wr_resp        = RESP_OKAY;
+    wr_issue       = 1'b0;
+    wr_cmd         = '0;
+    own_refused    = 1'b0;
+    own_db_ignored = 1'b0;
+    unique case (aw_addr)
+      NV_REG_LOCAL_MAC_LO, NV_REG_LOCAL_MAC_HI, NV_REG_GW_MAC_LO, NV_REG_GW_MAC_HI,
+      NV_REG_LOCAL_IP, NV_REG_UDP_PORT, NV_REG_TIMER_DIV, NV_REG_TIMEOUT_BASE,
+      NV_REG_RETRY_LIMIT, NV_REG_ACK_COALESCE, NV_REG_DUP_THRESH, NV_REG_QP_CAP,
+      NV_REG_QP_SQ_BASE_LO, NV_REG_QP_SQ_BASE_HI, NV_REG_QP_RQ_BASE_LO, NV_REG_QP_RQ_BASE_HI,
+      NV_REG_QP_RING_LOG, NV_REG_QP_PEER_QPN, NV_REG_QP_PEER_IP, NV_REG_QP_MTU_LOG,
+      NV_REG_QP_SQ_PSN, NV_REG_QP_RQ_PSN, NV_REG_QP_CQ, NV_REG_QP_STAT_SEL,
+      NV_REG_CQ_BASE_LO, NV_REG_CQ_BASE_HI, NV_REG_CQ_LOG, NV_REG_CQ_STAT_SEL: begin
+      end
+      NV_REG_QP_CMD: begin
+        wr_issue    = qp_cmd_go;
+        wr_cmd.kind = (cmd_code == NV_QP_CMD_OPEN) ? HC_OPEN : HC_RESET;
+        wr_cmd.qpn  = qpn_t'(cmd_qpn_field);
+        own_refused = !qp_cmd_go;
+      end
+      NV_REG_SQ_DOORBELL, NV_REG_RQ_DOORBELL: begin
+        wr_issue       = db_go;
+        wr_cmd.kind    = (aw_addr == NV_REG_SQ_DOORBELL) ? HC_SQ_DB : HC_RQ_DB;
+        wr_cmd.qpn     = qpn_t'(db_qpn_field);
+        wr_cmd.pi      = w_data[NV_SQ_DOORBELL_PI_LSB+:IDX_W];
+        own_db_ignored = !db_go;
+      end
+      NV_REG_CQ_CMD: begin
+        own_refused = !cq_cmd_go;
+      end
+      NV_REG_CQ_DOORBELL: begin
+        own_db_ignored = !cq_db_go;
+      end
+      default: begin
+        wr_resp = RESP_SLVERR;
+      end
+    endcase
+  end
+
+  // READ DECODE
+  logic [     31:0] rd_value;
+  logic [      1:0] rd_resp;
+  logic             rd_stat;
+  logic             rd_cq_stat;
+  logic             rd_counter;
+  logic [     15:0] cnt_offset;
+  logic [CNT_W-1:0] counter    [NUM_CNT];
+
+  assign cnt_offset = ar_addr - NV_CNT_BASE;
+  assign rd_counter = (ar_addr >= NV_CNT_BASE) && (cnt_offset < 16'(4 * NUM_CNT)) &&
+                      (ar_addr[1:0] == 2'b00);
+
+  always_comb begin
+    rd_value   = '0;
+    rd_resp    = RESP_OKAY;
+    rd_stat    = 1'b0;
+    rd_cq_stat = 1'b0;
+    unique case (ar_addr)
+      NV_REG_ID:            rd_value = NV_REG_ID_RESET;
+      NV_REG_STATUS:        rd_value = 32'(init_done) << NV_STATUS_INIT_DONE_LSB;
+      NV_REG_LOCAL_MAC_LO:  rd_value = local_mac_lo;
+      NV_REG_LOCAL_MAC_HI:  rd_value = local_mac_hi;
+      NV_REG_GW_MAC_LO:     rd_value = gw_mac_lo;
+      NV_REG_GW_MAC_HI:     rd_value = gw_mac_hi;
+      NV_REG_LOCAL_IP:      rd_value = local_ip;
+      NV_REG_UDP_PORT:      rd_value = udp_port;
+      NV_REG_TIMER_DIV:     rd_value = timer_div;
+      NV_REG_TIMEOUT_BASE:  rd_value = timeout_base;
+      NV_REG_RETRY_LIMIT:   rd_value = retry_limit;
+      NV_REG_ACK_COALESCE:  rd_value = ack_coalesce;
+      NV_REG_DUP_THRESH:    rd_value = dup_thresh;
+      NV_REG_QP_CAP:        rd_value = qp_cap;
+      NV_REG_QP_SQ_BASE_LO: rd_value = qp_sq_base_lo;
+      NV_REG_QP_SQ_BASE_HI: rd_value = qp_sq_base_hi;
+      NV_REG_QP_RQ_BASE_LO: rd_value = qp_rq_base_lo;
+      NV_REG_QP_RQ_BASE_HI: rd_value = qp_rq_base_hi;
+      NV_REG_QP_RING_LOG:   rd_value = qp_ring_log;
+      NV_REG_QP_PEER_QPN:   rd_value = qp_peer_qpn;
+      NV_REG_QP_PEER_IP:    rd_value = qp_peer_ip;
+      NV_REG_QP_MTU_LOG:    rd_value = qp_mtu_log;
+      NV_REG_QP_SQ_PSN:     rd_value = qp_sq_psn;
+      NV_REG_QP_RQ_PSN:     rd_value = qp_rq_psn;
+      NV_REG_QP_CQ:         rd_value = qp_cq;
+      NV_REG_QP_CMD_STATUS: rd_value = 32'(qp_cmd_status);
+      NV_REG_QP_STAT:       rd_stat = init_done && (32'(qp_stat_sel) < CFG.num_qp);
+      NV_REG_CQ_BASE_LO:    rd_value = cq_base_lo;
+      NV_REG_CQ_BASE_HI:    rd_value = cq_base_hi;
+      NV_REG_CQ_LOG:        rd_value = cq_log;
+      NV_REG_CQ_STAT:       rd_cq_stat = 1'b1;
+      // Write-only registers read as zero
+      NV_REG_QP_CMD, NV_REG_QP_STAT_SEL, NV_REG_CQ_CMD, NV_REG_CQ_STAT_SEL,
+      NV_REG_SQ_DOORBELL, NV_REG_RQ_DOORBELL, NV_REG_CQ_DOORBELL: begin
+      end
+      default: begin
+        if (rd_counter) begin
+          rd_value = counter[cnt_offset[2+:$clog2(NUM_CNT)]];
+        end else begin
+          rd_resp = RESP_SLVERR;
+        end
+      end
+    endcase
+  end
+
+  // ACCESS SEQUENCE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_full       <= 1'b0;
+      aw_addr       <= '0;
+      w_full        <= 1'b0;
+      w_data        <= '0;
+      ar_full       <= 1'b0;
+      ar_addr       <= '0;
+      state         <= S_IDLE;
+      serving_write <= 1'b0;
+      prefer_read   <= 1'b0;
+      cmd_valid     <= 1'b0;
+      cmd           <= '0;
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RESP_OKAY;
+      s_axil_rvalid <= 1'b0;
+      s_axil_rresp  <= RESP_OKAY;
+      s_axil_rdata  <= '0;
+      qp_cmd_status <= '0;
+      settle        <= '0;
+    end else begin
+      if (s_axil_awvalid && !aw_full) begin
+        aw_full <= 1'b1;
+        aw_addr <= s_axil_awaddr;
+      end
+      if (s_axil_wvalid && !w_full) begin
+        w_full <= 1'b1;
+        w_data <= s_axil_wdata;
+      end
+      if (s_axil_arvalid && !ar_full) begin
+        ar_full <= 1'b1;
+        ar_addr <= s_axil_araddr;
+      end
+
+      unique case (state)
+        S_IDLE: begin
+          if (start_write) begin
+            serving_write <= 1'b1;
+            prefer_read   <= 1'b1;
+            s_axil_bresp  <= wr_resp;
+            if (wr_issue) begin
+              cmd_valid <= 1'b1;
+              cmd       <= wr_cmd;
+              state     <= S_CMD;
+            end else if ((aw_addr == NV_REG_CQ_CMD) || (aw_addr == NV_REG_CQ_DOORBELL)) begin
+              settle <= SETTLE_W'(CQ_SETTLE);
+              state  <= S_SETTLE;
+            end else begin
+              s_axil_bvalid <= 1'b1;
+              state         <= S_BRESP;
+              if (aw_addr == NV_REG_QP_CMD) begin
+                qp_cmd_status <= 2'b10;
+              end
+            end
+          end else if (start_read) begin
+            serving_write <= 1'b0;
+            prefer_read   <= 1'b0;
+            s_axil_rresp  <= rd_resp;
+            s_axil_rdata  <= rd_value;
+            if (rd_stat) begin
+              cmd_valid <= 1'b1;
+              cmd       <= '{kind: HC_STAT, qpn: qpn_t'(qp_stat_sel), pi: '0};
+              state     <= S_CMD;
+            end else if (rd_cq_stat) begin
+              state <= S_CQ_STAT;
+            end else begin
+              s_axil_rvalid <= 1'b1;
+              state         <= S_RRESP;
+            end
+          end
+        end
+
+        S_CMD: begin
+          if (cmd_ready) begin
+            cmd_valid <= 1'b0;
+            state     <= S_RSP;
+          end
+        end
+
+        S_RSP: begin
+          if (rsp_valid) begin
+            if (serving_write) begin
+              if (cmd.kind == HC_OPEN || cmd.kind == HC_RESET) begin
+                qp_cmd_status <= rsp.ok ? 2'b01 : 2'b10;
+              end
+              s_axil_bvalid <= 1'b1;
+              state         <= S_BRESP;
+            end else begin
+              s_axil_rdata <= (32'(rsp.state) << NV_QP_STAT_STATE_LSB) |
+                              (32'(rsp.cause) << NV_QP_STAT_CAUSE_LSB);
+              s_axil_rvalid <= 1'b1;
+              state <= S_RRESP;
+            end
+          end
+        end
+
+        // The completion writer answers CQ_STAT_SEL one cycle after it changes
+        S_CQ_STAT: begin
+          s_axil_rdata  <= (32'(cq_stat_pi) << NV_CQ_STAT_PI_LSB) |
+                           (32'(cq_stat_overrun) << NV_CQ_STAT_OVERRUN_LSB);
+          s_axil_rvalid <= 1'b1;
+          state <= S_RRESP;
+        end
+
+        S_SETTLE: begin
+          settle <= settle - 1'b1;
+          if (settle == SETTLE_W'(1)) begin
+            s_axil_bvalid <= 1'b1;
+            state         <= S_BRESP;
+          end
+        end
+
+        S_BRESP: begin
+          if (s_axil_bready) begin
+            s_axil_bvalid <= 1'b0;
+            aw_full       <= 1'b0;
+            w_full        <= 1'b0;
+            state         <= S_IDLE;
+          end
+        end
+
+        S_RRESP: begin
+          if (s_axil_rready) begin
+            s_axil_rvalid <= 1'b0;
+            ar_full       <= 1'b0;
+            state         <= S_IDLE;
+          end
+        end
+
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // REGISTER WRITES
+  logic wr_reg;
+
+  assign wr_reg = start_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_mac_lo  <= NV_REG_LOCAL_MAC_LO_RESET;
+      local_mac_hi  <= NV_REG_LOCAL_MAC_HI_RESET;
+      gw_mac_lo     <= NV_REG_GW_MAC_LO_RESET;
+      gw_mac_hi     <= NV_REG_GW_MAC_HI_RESET;
+      local_ip      <= NV_REG_LOCAL_IP_RESET;
+      udp_port      <= NV_REG_UDP_PORT_RESET;
+      timer_div     <= NV_REG_TIMER_DIV_RESET;
+      timeout_base  <= NV_REG_TIMEOUT_BASE_RESET;
+      retry_limit   <= NV_REG_RETRY_LIMIT_RESET;
+      ack_coalesce  <= NV_REG_ACK_COALESCE_RESET;
+      dup_thresh    <= NV_REG_DUP_THRESH_RESET;
+      qp_cap        <= NV_REG_QP_CAP_RESET;
+      qp_sq_base_lo <= NV_REG_QP_SQ_BASE_LO_RESET;
+      qp_sq_base_hi <= NV_REG_QP_SQ_BASE_HI_RESET;
+      qp_rq_base_lo <= NV_REG_QP_RQ_BASE_LO_RESET;
+      qp_rq_base_hi <= NV_REG_QP_RQ_BASE_HI_RESET;
+      qp_ring_log   <= NV_REG_QP_RING_LOG_RESET;
+      qp_peer_qpn   <= NV_REG_QP_PEER_QPN_RESET;
+      qp_peer_ip    <= NV_REG_QP_PEER_IP_RESET;
+      qp_mtu_log    <= NV_REG_QP_MTU_LOG_RESET;
+      qp_sq_psn     <= NV_REG_QP_SQ_PSN_RESET;
+      qp_rq_psn     <= NV_REG_QP_RQ_PSN_RESET;
+      qp_cq         <= NV_REG_QP_CQ_RESET;
+      qp_stat_sel   <= NV_REG_QP_STAT_SEL_RESET;
+      cq_base_lo    <= NV_REG_CQ_BASE_LO_RESET;
+      cq_base_hi    <= NV_REG_CQ_BASE_HI_RESET;
+      cq_log        <= NV_REG_CQ_LOG_RESET;
+      cq_stat_sel   <= CQN_W'(NV_REG_CQ_STAT_SEL_RESET);
+    end else if (wr_reg) begin
+      unique case (aw_addr)
+        NV_REG_LOCAL_MAC_LO:  local_mac_lo <= w_data & NV_REG_LOCAL_MAC_LO_MASK;
+        NV_REG_LOCAL_MAC_HI:  local_mac_hi <= w_data & NV_REG_LOCAL_MAC_HI_MASK;
+        NV_REG_GW_MAC_LO:     gw_mac_lo <= w_data & NV_REG_GW_MAC_LO_MASK;
+        NV_REG_GW_MAC_HI:     gw_mac_hi <= w_data & NV_REG_GW_MAC_HI_MASK;
+        NV_REG_LOCAL_IP:      local_ip <= w_data & NV_REG_LOCAL_IP_MASK;
+        NV_REG_UDP_PORT:      udp_port <= w_data & NV_REG_UDP_PORT_MASK;
+        NV_REG_TIMER_DIV:     timer_div <= w_data & NV_REG_TIMER_DIV_MASK;
+        NV_REG_TIMEOUT_BASE:  timeout_base <= w_data & NV_REG_TIMEOUT_BASE_MASK;
+        NV_REG_RETRY_LIMIT:   retry_limit <= w_data & NV_REG_RETRY_LIMIT_MASK;
+        NV_REG_ACK_COALESCE:  ack_coalesce <= w_data & NV_REG_ACK_COALESCE_MASK;
+        NV_REG_DUP_THRESH:    dup_thresh <= w_data & NV_REG_DUP_THRESH_MASK;
+        NV_REG_QP_CAP:        qp_cap <= w_data & NV_REG_QP_CAP_MASK;
+        NV_REG_QP_SQ_BASE_LO: qp_sq_base_lo <= w_data & NV_REG_QP_SQ_BASE_LO_MASK;
+        NV_REG_QP_SQ_BASE_HI: qp_sq_base_hi <= w_data & NV_REG_QP_SQ_BASE_HI_MASK;
+        NV_REG_QP_RQ_BASE_LO: qp_rq_base_lo <= w_data & NV_REG_QP_RQ_BASE_LO_MASK;
+        NV_REG_QP_RQ_BASE_HI: qp_rq_base_hi <= w_data & NV_REG_QP_RQ_BASE_HI_MASK;
+        NV_REG_QP_RING_LOG:   qp_ring_log <= w_data & NV_REG_QP_RING_LOG_MASK;
+        NV_REG_QP_PEER_QPN:   qp_peer_qpn <= w_data & NV_REG_QP_PEER_QPN_MASK;
+        NV_REG_QP_PEER_IP:    qp_peer_ip <= w_data & NV_REG_QP_PEER_IP_MASK;
+        NV_REG_QP_MTU_LOG:    qp_mtu_log <= w_data & NV_REG_QP_MTU_LOG_MASK;
+        NV_REG_QP_SQ_PSN:     qp_sq_psn <= w_data & NV_REG_QP_SQ_PSN_MASK;
+        NV_REG_QP_RQ_PSN:     qp_rq_psn <= w_data & NV_REG_QP_RQ_PSN_MASK;
+        NV_REG_QP_CQ:         qp_cq <= w_data & NV_REG_QP_CQ_MASK;
+        NV_REG_QP_STAT_SEL:   qp_stat_sel <= w_data & NV_REG_QP_STAT_SEL_MASK;
+        NV_REG_CQ_BASE_LO:    cq_base_lo <= w_data & NV_REG_CQ_BASE_LO_MASK;
+        NV_REG_CQ_BASE_HI:    cq_base_hi <= w_data & NV_REG_CQ_BASE_HI_MASK;
+        NV_REG_CQ_LOG:        cq_log <= w_data & NV_REG_CQ_LOG_MASK;
+        NV_REG_CQ_STAT_SEL:   cq_stat_sel <= w_data[CQN_W-1:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // RING COMMANDS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_setup_valid <= 1'b0;
+      cq_db_valid    <= 1'b0;
+    end else begin
+      cq_setup_valid <= start_write && (aw_addr == NV_REG_CQ_CMD) && cq_cmd_go;
+      cq_db_valid    <= start_write && (aw_addr == NV_REG_CQ_DOORBELL) && cq_db_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_write) begin
+      cq_setup          <= '0;
+      cq_setup.cqn      <= w_data[NV_CQ_CMD_CQ_LSB+:CQN_W];
+      cq_setup.base     <= {cq_base_hi, cq_base_lo};
+      cq_setup.size_log <= cq_log[RING_LOG_W-1:0];
+      cq_db_cqn         <= db_cq_field[CQN_W-1:0];
+      cq_db_ci          <= w_data[NV_CQ_DOORBELL_CI_LSB+:IDX_W];
+    end
+  end
+
+  // INITIALISATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= (&unit_init_done) && sweep_done && cmpl_init_done;
+    end
+  end
+
+  // COUNTERS
+  logic [NUM_CNT-1:0][INC_W-1:0] own_cnt;
+  logic [NUM_CNT-1:0][SUM_W-1:0] cnt_inc;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CNT; i++) begin
+      cnt_inc[i] = SUM_W'(unit_cnt[i]) + SUM_W'(host_cnt[i]) + SUM_W'(own_cnt[i]);
+    end
+  end
+
+  always_comb begin
+    own_cnt                     = '0;
+    own_cnt[CNT_HI_CMD_REFUSED] = INC_W'(start_write && own_refused);
+    own_cnt[CNT_HI_DB_IGNORED]  = INC_W'(start_write && own_db_ignored);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_CNT; i++) begin
+        counter[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_CNT; i++) begin
+        counter[i] <= counter[i] + CNT_W'(cnt_inc[i]);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_bvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  a_rvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> state == S_RSP);
+  a_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && s_axil_rvalid));
+  a_setup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == S_CMD) || (state == S_RSP) |-> $stable(
+      setup
+  ));
+`endif
+
+endmodule

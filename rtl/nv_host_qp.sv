@@ -1,0 +1,998 @@
+// QP state table and work-queue indices, updated by one read-modify-write pipeline
+module nv_host_qp
+  import nv_pkg::*;
+  import nv_host_pkg::*;
+#(
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
+    parameter type cq_req_t = nv_cq_req_t,
+    parameter type rcq_req_t = nv_rcq_req_t,
+    parameter type tmpl_wr_t = nv_tmpl_wr_t,
+    parameter type rcv_init_t = nv_rcv_init_t,
+    parameter type ev_t = nv_event_t,
+    parameter type cmd_t = nv_host_cmd_t,
+    parameter type rsp_t = nv_host_rsp_t,
+    parameter type setup_t = nv_qp_setup_t,
+    parameter type burst_t = nv_fetch_burst_t,
+    parameter type range_t = nv_cpl_range_t,
+    parameter int unsigned EV_CREDIT_W = 2,
+    parameter int unsigned RANGE_CREDIT_W = 4,
+    localparam int unsigned QPN_AW = $clog2(CFG.num_qp)
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic sweep_done,
+
+    // Register commands
+    input  logic   cmd_valid,
+    output logic   cmd_ready,
+    input  cmd_t   cmd,
+    input  setup_t setup,
+    output logic   rsp_valid,
+    output rsp_t   rsp,
+
+    // Pipeline and placement requests
+    input  logic     cq_req_valid,
+    output logic     cq_req_ready,
+    input  cq_req_t  cq_req,
+    input  logic     rcq_req_valid,
+    output logic     rcq_req_ready,
+    input  rcq_req_t rcq_req,
+    output logic     flush_mark_valid,
+    output qpn_t     flush_mark_qpn,
+
+    // Errors
+    input  logic gen_err_valid,
+    input  qpn_t gen_err_qpn,
+    input  logic cmpl_err_valid,
+    input  qpn_t cmpl_err_qpn,
+    input  logic fetch_err_valid,
+    output logic fetch_err_ready,
+    input  qpn_t fetch_err_qpn,
+    output logic fetch_err_done,
+
+    // Drain steps
+    input  logic         drain_op_valid,
+    output logic         drain_op_ready,
+    input  nv_drain_op_e drain_op,
+    input  qpn_t         drain_qpn,
+    output logic         drain_push_valid,
+    output qpn_t         drain_push_qpn,
+
+    // Work-entry fetch
+    input  logic   fetch_credit,
+    output logic   fetch_admit,
+    output logic   burst_valid,
+    output burst_t burst,
+    output logic   burst_refund,
+    input  logic   fetch_rd_valid,
+    input  qpn_t   fetch_rd_qpn,
+    output logic   fetch_rd_ready,
+
+    // Completion ranges
+    input  logic   [RANGE_CREDIT_W-1:0] range_credit,
+    output logic                        range_valid,
+    output range_t                      range,
+
+    // QP commands to the event buffer
+    input  logic [EV_CREDIT_W-1:0] ev_credit,
+    output logic                   ev_valid,
+    output ev_t                    ev,
+
+    // Writes into placement and the generator
+    output logic      tmpl_wr_valid,
+    output tmpl_wr_t  tmpl_wr,
+    output logic      rcv_init_valid,
+    output rcv_init_t rcv_init,
+
+    // Parser lookup
+    input  logic qps_rd_valid,
+    input  qpn_t qps_rd_qpn,
+    output logic qps_rd_ready,
+
+    // Counter pulses
+    output logic cnt_db_ignored,
+    output logic cnt_cmd_refused
+);
+
+  localparam int unsigned SLOTS = CFG.wqe_slots;
+  localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned ERR_DEPTH = 8;
+  localparam logic [RING_LOG_W-1:0] PAGE_LOG = RING_LOG_W'($clog2(PAGE_WQES));
+  localparam int unsigned WRAP_W = $clog2(PAGE_WQES + 1);
+
+  // STATE WORD
+  typedef struct packed {
+    ring_base_t   sq_base;
+    ring_base_t   rq_base;
+    ring_log_t    sq_log;
+    ring_log_t    rq_log;
+    cqn_t         send_cq;
+    cqn_t         recv_cq;
+    nv_qp_state_e state;
+    nv_status_e   cause;    // drain cause, OK for qp_reset
+    logic         listed;   // on the work list or being fetched
+    logic         rq_turn;
+    idx_t         sq_pi;
+    idx_t         sq_fi;
+    idx_t         sq_ci;
+    idx_t         rq_pi;
+    idx_t         rq_fi;
+    idx_t         rq_ci;
+  } word_t;
+
+  localparam int unsigned WORD_W = $bits(word_t);
+
+  // OPERATIONS
+  typedef enum logic [3:0] {
+    OP_OPEN        = 4'd0,
+    OP_RESET       = 4'd1,
+    OP_STAT        = 4'd2,
+    OP_SQ_DB       = 4'd3,
+    OP_RQ_DB       = 4'd4,
+    OP_OPEN_DONE   = 4'd5,
+    OP_ERROR       = 4'd6,
+    OP_FETCH_ERROR = 4'd7,
+    OP_SEND_DONE   = 4'd8,
+    OP_RECV_DONE   = 4'd9,
+    OP_FETCH       = 4'd10,
+    OP_DRAIN_START = 4'd11,
+    OP_DRAIN_SQ    = 4'd12,
+    OP_DRAIN_RQ    = 4'd13,
+    OP_DRAIN_END   = 4'd14
+  } op_e;
+
+  typedef struct packed {
+    op_e         kind;
+    qpn_t        qpn;
+    idx_t        idx;
+    logic [15:0] mask;
+    len_t        bytes;
+    nv_status_e  status;
+  } op_t;
+
+  typedef struct packed {
+    logic           can;
+    logic           more;
+    burst_entries_t entries;
+    burst_beats_t   beats;
+    idx_t           next_fi;
+    addr_t          addr;
+  } plan_t;
+
+  function automatic logic uses_range(input op_e kind);
+    return (kind == OP_SEND_DONE) || (kind == OP_RECV_DONE) || (kind == OP_DRAIN_SQ) ||
+      (kind == OP_DRAIN_RQ);
+  endfunction
+
+  function automatic logic uses_ev(input op_e kind);
+    return (kind == OP_OPEN) || (kind == OP_DRAIN_START);
+  endfunction
+
+  function automatic logic [IDX_W:0] ring_size(input ring_log_t log2);
+    return (IDX_W + 1)'(1) << log2;
+  endfunction
+
+  // Next burst of one queue: bounded by posted entries, free cache slots, the ring end and
+  // the 4 KB page.
+  function automatic plan_t plan_fetch(input ring_base_t base, input ring_log_t log2,
+                                       input idx_t pi, input idx_t fi, input idx_t ci);
+    plan_t                      plan;
+    idx_t                       avail;
+    idx_t                       used;
+    logic      [SLOT_CNT_W-1:0] room;
+    logic      [SLOT_CNT_W-1:0] avail_cap;
+    ring_log_t                  wrap_log;
+    logic      [    WRAP_W-1:0] wrap;
+    logic      [SLOT_CNT_W-1:0] count;
+    idx_t                       pos;  // line of the first entry in the ring
+    avail     = pi - fi;
+    used      = fi - ci;
+    room      = (used < IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(used) : '0;
+    avail_cap = (avail >= IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) : SLOT_CNT_W'(avail);
+    wrap_log  = (log2 > PAGE_LOG) ? PAGE_LOG : log2;
+    wrap      = WRAP_W'((IDX_W'(1) << wrap_log) - (fi & ((IDX_W'(1) << wrap_log) - 1'b1)));
+    count     = (avail_cap < room) ? avail_cap : room;
+    if (WRAP_W'(count) > wrap) begin
+      count = SLOT_CNT_W'(wrap);
+    end
+    pos          = (fi & IDX_W'(ring_size(log2) - 1'b1)) >> 1;
+    plan.can     = (avail != '0) && (room != '0);
+    plan.more    = (avail != IDX_W'(count)) && (room != count);
+    plan.entries = BURST_ENTRY_W'(count);
+    plan.beats   = BURST_BEAT_W'((SLOT_CNT_W'(fi[0]) + count + 1'b1) >> 1);
+    plan.next_fi = fi + IDX_W'(count);
+    plan.addr    = {base, {BEAT_LOG{1'b0}}} | (addr_t'(pos) << BEAT_LOG);
+    return plan;
+  endfunction
+
+  function automatic logic fetchable(input idx_t pi, input idx_t fi, input idx_t ci);
+    return (pi != fi) && (idx_t'(fi - ci) < IDX_W'(SLOTS));
+  endfunction
+
+  function automatic logic live_state(input nv_qp_state_e state);
+    return (state == QPS_READY) || (state == QPS_DRAINING);
+  endfunction
+
+  // A doorbell moves the producer forward, at most a ring past the consumer
+  function automatic logic db_ok(input ring_log_t log2, input idx_t pi_new, input idx_t pi_old,
+                                 input idx_t ci);
+    idx_t dist_new;
+    idx_t dist_old;
+    dist_new = pi_new - ci;
+    dist_old = pi_old - ci;
+    return (dist_new != '0) && ({1'b0, dist_new} <= ring_size(log2)) && (dist_new >= dist_old);
+  endfunction
+
+  // ERROR PULSE QUEUES
+  logic gen_q_valid;
+  logic gen_q_ready;
+  qpn_t gen_q_qpn;
+  logic gen_q_push;
+  qpn_t gen_last;
+  logic [$clog2(ERR_DEPTH+1)-1:0] gen_q_count;
+  logic cmpl_q_valid;
+  logic cmpl_q_ready;
+  qpn_t cmpl_q_qpn;
+  logic cmpl_q_push;
+  qpn_t cmpl_last;
+  logic [$clog2(ERR_DEPTH+1)-1:0] cmpl_q_count;
+  logic gen_q_in_ready;
+  logic cmpl_q_in_ready;
+
+  // A pulse for the QP that was pushed last and is still queued adds nothing.
+  assign gen_q_push  = gen_err_valid && !((gen_q_count != '0) && (gen_err_qpn == gen_last));
+  assign cmpl_q_push = cmpl_err_valid && !((cmpl_q_count != '0) && (cmpl_err_qpn == cmpl_last));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_last  <= '0;
+      cmpl_last <= '0;
+    end else begin
+      if (gen_q_push) begin
+        gen_last <= gen_err_qpn;
+      end
+      if (cmpl_q_push) begin
+        cmpl_last <= cmpl_err_qpn;
+      end
+    end
+  end
+
+  nv_fifo #(
+      .T    (qpn_t),
+      .DEPTH(ERR_DEPTH)
+  ) u_gen_err (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gen_q_push),
+      .in_ready (gen_q_in_ready),
+      .in_data  (gen_err_qpn),
+      .out_valid(gen_q_valid),
+      .out_ready(gen_q_ready),
+      .out_data (gen_q_qpn),
+      .count    (gen_q_count)
+  );
+
+  nv_fifo #(
+      .T    (qpn_t),
+      .DEPTH(ERR_DEPTH)
+  ) u_cmpl_err (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmpl_q_push),
+      .in_ready (cmpl_q_in_ready),
+      .in_data  (cmpl_err_qpn),
+      .out_valid(cmpl_q_valid),
+      .out_ready(cmpl_q_ready),
+      .out_data (cmpl_q_qpn),
+      .count    (cmpl_q_count)
+  );
+
+  // WORK LIST
+  logic work_push;
+  qpn_t work_push_qpn;
+  logic work_valid;
+  logic work_pop;
+  qpn_t work_qpn;
+  logic work_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A QP is listed at most once, so the list cannot overflow.
+  logic [$clog2(CFG.num_qp+2)-1:0] work_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nv_host_ram_fifo #(
+      .T    (qpn_t),
+      .DEPTH(CFG.num_qp)
+  ) u_work_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (work_push),
+      .in_ready (work_in_ready),
+      .in_data  (work_push_qpn),
+      .out_valid(work_valid),
+      .out_ready(work_pop),
+      .out_data (work_qpn),
+      .count    (work_count)
+  );
+
+  // PIPELINE REGISTERS
+  logic s1_valid;
+  op_t s1_op;
+  logic s1_hit2;
+  logic s1_hit3;
+  logic s2_valid;
+  op_e s2_kind;
+  qpn_t s2_qpn;
+  word_t s2_word;
+  logic s2_we;
+  word_t s3_word;
+
+  // ARBITRATION
+  logic range_ok;
+  logic ev_ok;
+  logic [1:0] range_busy;
+  logic [1:0] ev_busy;
+  logic e_gen;
+  logic e_cmpl;
+  logic e_ferr;
+  logic e_drain;
+  logic e_cmd;
+  logic e_cq;
+  logic e_rcq;
+  logic e_fetch;
+  logic g_gen;
+  logic g_cmpl;
+  logic g_ferr;
+  logic g_drain;
+  logic g_cmd;
+  logic g_cq;
+  logic g_rcq;
+  logic g_fetch;
+  logic [1:0] rr_ptr;  // 0 completions, 1 receive completions, 2 fetch first
+  logic s0_valid;
+  op_t s0_op;
+  logic cq_is_mark;
+
+  assign range_busy = {1'b0, s1_valid && uses_range(
+      s1_op.kind
+  )} + {1'b0, s2_valid && uses_range(
+      s2_kind
+  )};
+  assign ev_busy = {1'b0, s1_valid && uses_ev(s1_op.kind)} + {1'b0, s2_valid && uses_ev(s2_kind)};
+  assign range_ok = RANGE_CREDIT_W'(range_busy) < range_credit;
+  assign ev_ok = EV_CREDIT_W'(ev_busy) < ev_credit;
+  assign cq_is_mark = (cq_req.kind == CR_FLUSH_MARK);
+
+  assign e_gen = sweep_done && gen_q_valid;
+  assign e_cmpl = sweep_done && cmpl_q_valid;
+  assign e_ferr = sweep_done && fetch_err_valid;
+  assign e_drain = sweep_done && drain_op_valid &&
+                   ((drain_op == DR_START) ? ev_ok :
+                    ((drain_op == DR_SQ) || (drain_op == DR_RQ)) ? range_ok : 1'b1);
+  assign e_cmd = sweep_done && cmd_valid && ((cmd.kind == HC_OPEN) ? ev_ok : 1'b1);
+  assign e_cq    = sweep_done && cq_req_valid && !cq_is_mark &&
+                   ((cq_req.kind == CR_SEND_DONE) ? range_ok : 1'b1);
+  assign e_rcq = sweep_done && rcq_req_valid && range_ok;
+  assign e_fetch = sweep_done && work_valid && fetch_credit;
+
+  always_comb begin
+    logic rare;
+    g_gen   = e_gen;
+    g_cmpl  = e_cmpl && !e_gen;
+    g_ferr  = e_ferr && !e_gen && !e_cmpl;
+    g_drain = e_drain && !e_gen && !e_cmpl && !e_ferr;
+    g_cmd   = e_cmd && !e_gen && !e_cmpl && !e_ferr && !e_drain;
+    rare    = e_gen || e_cmpl || e_ferr || e_drain || e_cmd;
+    g_cq    = 1'b0;
+    g_rcq   = 1'b0;
+    g_fetch = 1'b0;
+    if (!rare) begin
+      unique case (rr_ptr)
+        2'd1: begin
+          g_rcq   = e_rcq;
+          g_fetch = e_fetch && !e_rcq;
+          g_cq    = e_cq && !e_rcq && !e_fetch;
+        end
+        2'd2: begin
+          g_fetch = e_fetch;
+          g_cq    = e_cq && !e_fetch;
+          g_rcq   = e_rcq && !e_fetch && !e_cq;
+        end
+        default: begin
+          g_cq    = e_cq;
+          g_rcq   = e_rcq && !e_cq;
+          g_fetch = e_fetch && !e_cq && !e_rcq;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_ptr <= 2'd0;
+    end else if (g_cq) begin
+      rr_ptr <= 2'd1;
+    end else if (g_rcq) begin
+      rr_ptr <= 2'd2;
+    end else if (g_fetch) begin
+      rr_ptr <= 2'd0;
+    end
+  end
+
+  assign gen_q_ready      = g_gen;
+  assign cmpl_q_ready     = g_cmpl;
+  assign fetch_err_ready  = g_ferr;
+  assign drain_op_ready   = g_drain;
+  assign cmd_ready        = g_cmd;
+  assign cq_req_ready     = cq_is_mark || g_cq;
+  assign rcq_req_ready    = g_rcq;
+  assign work_pop         = g_fetch;
+  assign fetch_admit      = g_fetch;
+  assign flush_mark_valid = cq_req_valid && cq_is_mark;
+  assign flush_mark_qpn   = cq_req.qpn;
+
+  // OPERATION SELECT
+  always_comb begin
+    s0_op        = '0;
+    s0_op.status = ST_DMA_ERROR;
+    s0_valid     = g_gen || g_cmpl || g_ferr || g_drain || g_cmd || g_cq || g_rcq || g_fetch;
+    if (g_gen) begin
+      s0_op.kind = OP_ERROR;
+      s0_op.qpn  = gen_q_qpn;
+    end else if (g_cmpl) begin
+      s0_op.kind = OP_ERROR;
+      s0_op.qpn  = cmpl_q_qpn;
+    end else if (g_ferr) begin
+      s0_op.kind = OP_FETCH_ERROR;
+      s0_op.qpn  = fetch_err_qpn;
+    end else if (g_drain) begin
+      s0_op.qpn = drain_qpn;
+      unique case (drain_op)
+        DR_START: s0_op.kind = OP_DRAIN_START;
+        DR_SQ:    s0_op.kind = OP_DRAIN_SQ;
+        DR_RQ:    s0_op.kind = OP_DRAIN_RQ;
+        default:  s0_op.kind = OP_DRAIN_END;
+      endcase
+    end else if (g_cmd) begin
+      s0_op.qpn = cmd.qpn;
+      s0_op.idx = cmd.pi;
+      unique case (cmd.kind)
+        HC_OPEN:  s0_op.kind = OP_OPEN;
+        HC_RESET: s0_op.kind = OP_RESET;
+        HC_SQ_DB: s0_op.kind = OP_SQ_DB;
+        HC_RQ_DB: s0_op.kind = OP_RQ_DB;
+        default:  s0_op.kind = OP_STAT;
+      endcase
+    end else if (g_cq) begin
+      s0_op.qpn    = cq_req.qpn;
+      s0_op.idx    = cq_req.upto_idx;
+      s0_op.mask   = cq_req.lenerr_mask;
+      s0_op.status = cq_req.status;
+      unique case (cq_req.kind)
+        CR_SEND_DONE: s0_op.kind = OP_SEND_DONE;
+        CR_OPEN_DONE: s0_op.kind = OP_OPEN_DONE;
+        default:      s0_op.kind = OP_ERROR;
+      endcase
+    end else if (g_rcq) begin
+      s0_op.kind   = OP_RECV_DONE;
+      s0_op.qpn    = rcq_req.qpn;
+      s0_op.idx    = rcq_req.rq_idx;
+      s0_op.bytes  = rcq_req.bytes;
+      s0_op.status = rcq_req.status;
+    end else if (g_fetch) begin
+      s0_op.kind = OP_FETCH;
+      s0_op.qpn  = work_qpn;
+    end
+  end
+
+  // STATE RAM
+  logic               sweeping;
+  logic  [QPN_AW-1:0] sweep_qpn;
+  logic               ram_we;
+  logic  [QPN_AW-1:0] ram_waddr;
+  word_t              ram_wdata;
+  logic  [WORD_W-1:0] ram_rdata;
+  logic               flag_we;
+  logic               flag_parser;
+  logic               flag_fetch;
+  logic               s2_flag_we;
+  logic               s2_parser_bit;
+  logic               s2_fetch_bit;
+
+  assign ram_we      = sweeping || (s2_valid && s2_we);
+  assign ram_waddr   = sweeping ? sweep_qpn : s2_qpn[QPN_AW-1:0];
+  assign ram_wdata   = sweeping ? '0 : s2_word;
+  assign flag_we     = sweeping || (s2_valid && s2_flag_we);
+  assign flag_parser = !sweeping && s2_parser_bit;
+  assign flag_fetch  = !sweeping && s2_fetch_bit;
+
+  nv_ram_1r1w #(
+      .DEPTH(CFG.num_qp),
+      .WIDTH(WORD_W)
+  ) u_state (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (s0_valid),
+      .raddr(s0_op.qpn[QPN_AW-1:0]),
+      .rdata(ram_rdata)
+  );
+
+  // SWEEP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping   <= 1'b1;
+      sweep_qpn  <= '0;
+      sweep_done <= 1'b0;
+    end else if (sweeping) begin
+      sweep_qpn <= sweep_qpn + 1'b1;
+      if (sweep_qpn == QPN_AW'(CFG.num_qp - 1)) begin
+        sweeping   <= 1'b0;
+        sweep_done <= 1'b1;
+      end
+    end
+  end
+
+  // READY FLAGS
+  // The parser sees a QP only once its context is open, the fetch path while it is ready.
+  logic              qps_in_range;
+  logic              fetch_in_range;
+  logic              qps_rdata;
+  logic              fetch_rdata;
+  logic [QPN_AW-1:0] flag_waddr;
+
+  assign flag_waddr = sweeping ? sweep_qpn : s2_qpn[QPN_AW-1:0];
+
+  nv_ram_1r1w #(
+      .DEPTH(CFG.num_qp),
+      .WIDTH(1)
+  ) u_parser_ready (
+      .clk  (clk),
+      .we   (flag_we),
+      .waddr(flag_waddr),
+      .wdata(flag_parser),
+      .re   (qps_rd_valid),
+      .raddr(qps_rd_qpn[QPN_AW-1:0]),
+      .rdata(qps_rdata)
+  );
+
+  nv_ram_1r1w #(
+      .DEPTH(CFG.num_qp),
+      .WIDTH(1)
+  ) u_fetch_ready (
+      .clk  (clk),
+      .we   (flag_we),
+      .waddr(flag_waddr),
+      .wdata(flag_fetch),
+      .re   (fetch_rd_valid),
+      .raddr(fetch_rd_qpn[QPN_AW-1:0]),
+      .rdata(fetch_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qps_in_range   <= 1'b0;
+      fetch_in_range <= 1'b0;
+    end else begin
+      qps_in_range   <= sweep_done && (32'(qps_rd_qpn) < CFG.num_qp);
+      fetch_in_range <= sweep_done && (32'(fetch_rd_qpn) < CFG.num_qp);
+    end
+  end
+
+  assign qps_rd_ready   = qps_in_range && qps_rdata;
+  assign fetch_rd_ready = fetch_in_range && fetch_rdata;
+
+  // S1: FORWARD AND DECIDE
+  word_t  cur;
+  word_t  nxt;
+  logic   n_we;
+  logic   n_flag_we;
+  logic   n_parser_bit;
+  logic   n_drain;
+  logic   n_work;
+  logic   n_rsp;
+  logic   n_ok;
+  logic   n_range;
+  range_t n_range_data;
+  logic   n_burst;
+  logic   n_refund;
+  burst_t n_burst_data;
+  logic   n_ev;
+  logic   n_ev_open;
+  logic   n_tmpl;
+  logic   n_rcv;
+  logic   n_rcv_open;
+  logic   n_db_ignored;
+  logic   n_refused;
+  plan_t  sq_plan;
+  plan_t  rq_plan;
+  plan_t  pick;
+  logic   pick_rq;
+
+  always_comb begin
+    if (s1_hit2) begin
+      cur = s2_word;
+    end else if (s1_hit3) begin
+      cur = s3_word;
+    end else begin
+      cur = word_t'(ram_rdata);
+    end
+  end
+
+  assign sq_plan = plan_fetch(cur.sq_base, cur.sq_log, cur.sq_pi, cur.sq_fi, cur.sq_ci);
+  assign rq_plan = plan_fetch(cur.rq_base, cur.rq_log, cur.rq_pi, cur.rq_fi, cur.rq_ci);
+  assign pick_rq = rq_plan.can && (!sq_plan.can || cur.rq_turn);
+  assign pick    = pick_rq ? rq_plan : sq_plan;
+
+  always_comb begin
+    logic ready;
+    logic live;
+    logic to_drain;
+    idx_t span;
+    nxt              = cur;
+    n_we             = 1'b0;
+    n_flag_we        = 1'b0;
+    n_parser_bit     = 1'b0;
+    n_drain          = 1'b0;
+    n_work           = 1'b0;
+    n_rsp            = 1'b0;
+    n_ok             = 1'b0;
+    n_range          = 1'b0;
+    n_range_data     = '0;
+    n_burst          = 1'b0;
+    n_refund         = 1'b0;
+    n_burst_data     = '0;
+    n_ev             = 1'b0;
+    n_ev_open        = 1'b0;
+    n_tmpl           = 1'b0;
+    n_rcv            = 1'b0;
+    n_rcv_open       = 1'b0;
+    n_db_ignored     = 1'b0;
+    n_refused        = 1'b0;
+    to_drain         = 1'b0;
+    ready            = (cur.state == QPS_READY);
+    live             = ready || (cur.state == QPS_DRAINING);
+    span             = '0;
+
+    n_range_data.qpn = s1_op.qpn;
+
+    unique case (s1_op.kind)
+      OP_OPEN: begin
+        n_rsp = 1'b1;
+        n_ok  = (cur.state == QPS_RESET);
+        if (n_ok) begin
+          nxt.sq_base = setup.sq_base[ADDR_W-1:BEAT_LOG];
+          nxt.rq_base = setup.rq_base[ADDR_W-1:BEAT_LOG];
+          nxt.sq_log  = setup.sq_log;
+          nxt.rq_log  = setup.rq_log;
+          nxt.send_cq = setup.send_cq;
+          nxt.recv_cq = setup.recv_cq;
+          nxt.state   = QPS_READY;
+          nxt.cause   = ST_OK;
+          nxt.rq_turn = 1'b0;
+          nxt.sq_pi   = '0;
+          nxt.sq_fi   = '0;
+          nxt.sq_ci   = '0;
+          nxt.rq_pi   = '0;
+          nxt.rq_fi   = '0;
+          nxt.rq_ci   = '0;
+          n_we        = 1'b1;
+          n_flag_we   = 1'b1;
+          n_ev        = 1'b1;
+          n_ev_open   = 1'b1;
+          n_tmpl      = 1'b1;
+          n_rcv       = 1'b1;
+          n_rcv_open  = 1'b1;
+        end else begin
+          n_refused = 1'b1;
+        end
+      end
+
+      OP_RESET: begin
+        n_rsp = 1'b1;
+        n_ok  = ready || (cur.state == QPS_ERROR);
+        if (n_ok) begin
+          to_drain  = 1'b1;
+          nxt.cause = ST_OK;
+        end else begin
+          n_refused = 1'b1;
+        end
+      end
+
+      OP_STAT: begin
+        n_rsp = 1'b1;
+        n_ok  = 1'b1;
+      end
+
+      OP_SQ_DB, OP_RQ_DB: begin
+        n_rsp = 1'b1;
+        if (s1_op.kind == OP_SQ_DB) begin
+          n_ok = ready && db_ok(cur.sq_log, s1_op.idx, cur.sq_pi, cur.sq_ci);
+          if (n_ok) begin
+            nxt.sq_pi = s1_op.idx;
+          end
+        end else begin
+          n_ok = ready && db_ok(cur.rq_log, s1_op.idx, cur.rq_pi, cur.rq_ci);
+          if (n_ok) begin
+            nxt.rq_pi = s1_op.idx;
+          end
+        end
+        n_db_ignored = !n_ok;
+        n_we         = n_ok;
+      end
+
+      OP_OPEN_DONE: begin
+        n_flag_we = ready;
+        n_parser_bit = 1'b1;
+      end
+
+      OP_ERROR, OP_FETCH_ERROR: begin
+        if (ready) begin
+          to_drain  = 1'b1;
+          nxt.cause = s1_op.status;
+        end
+      end
+
+      OP_SEND_DONE: begin
+        if (live) begin
+          span                  = s1_op.idx - cur.sq_ci;
+          n_range               = (span != '0);
+          n_range_data.kind     = RG_SEND;
+          n_range_data.cqn      = cur.send_cq;
+          n_range_data.base     = cur.sq_base;
+          n_range_data.ring_log = cur.sq_log;
+          n_range_data.first    = cur.sq_ci;
+          n_range_data.count    = span;
+          n_range_data.lenerr   = s1_op.mask;
+          nxt.sq_ci             = s1_op.idx;
+          n_we                  = 1'b1;
+        end
+      end
+
+      OP_RECV_DONE: begin
+        if (live) begin
+          n_range               = 1'b1;
+          n_range_data.kind     = RG_RECV;
+          n_range_data.cqn      = cur.recv_cq;
+          n_range_data.base     = cur.rq_base;
+          n_range_data.ring_log = cur.rq_log;
+          n_range_data.first    = s1_op.idx;
+          n_range_data.count    = count_t'(1);
+          n_range_data.bytes    = s1_op.bytes;
+          n_range_data.status   = s1_op.status;
+          nxt.rq_ci             = s1_op.idx + 1'b1;
+          n_we                  = 1'b1;
+          if (ready && (s1_op.status == ST_DMA_ERROR)) begin
+            to_drain  = 1'b1;
+            nxt.cause = ST_DMA_ERROR;
+          end
+        end
+      end
+
+      OP_FETCH: begin
+        n_we = 1'b1;
+        if (ready && pick.can) begin
+          n_burst              = 1'b1;
+          n_burst_data.qpn     = s1_op.qpn;
+          n_burst_data.is_rq   = pick_rq;
+          n_burst_data.first   = pick_rq ? cur.rq_fi : cur.sq_fi;
+          n_burst_data.entries = pick.entries;
+          n_burst_data.beats   = pick.beats;
+          n_burst_data.addr    = pick.addr;
+          nxt.rq_turn          = !pick_rq;
+          if (pick_rq) begin
+            nxt.rq_fi = pick.next_fi;
+          end else begin
+            nxt.sq_fi = pick.next_fi;
+          end
+          nxt.listed = pick.more || (pick_rq ? sq_plan.can : rq_plan.can);
+          n_work     = nxt.listed;
+        end else begin
+          n_refund   = 1'b1;
+          nxt.listed = 1'b0;
+        end
+      end
+
+      OP_DRAIN_START: begin
+        n_ev  = 1'b1;
+        n_rcv = 1'b1;
+      end
+
+      OP_DRAIN_SQ: begin
+        span                  = cur.sq_pi - cur.sq_ci;
+        n_range               = (span != '0);
+        n_range_data.kind     = RG_DRAIN_SEND;
+        n_range_data.cqn      = cur.send_cq;
+        n_range_data.base     = cur.sq_base;
+        n_range_data.ring_log = cur.sq_log;
+        n_range_data.first    = cur.sq_ci;
+        n_range_data.count    = span;
+        n_range_data.status   = (cur.cause == ST_OK) ? ST_FLUSHED : cur.cause;
+        nxt.sq_fi             = cur.sq_pi;
+        nxt.sq_ci             = cur.sq_pi;
+        n_we                  = 1'b1;
+      end
+
+      OP_DRAIN_RQ: begin
+        // Always pushed, even when empty, because it carries the drain's mark.
+        span                  = cur.rq_pi - cur.rq_ci;
+        n_range               = 1'b1;
+        n_range_data.kind     = RG_DRAIN_RECV;
+        n_range_data.cqn      = cur.recv_cq;
+        n_range_data.base     = cur.rq_base;
+        n_range_data.ring_log = cur.rq_log;
+        n_range_data.first    = cur.rq_ci;
+        n_range_data.count    = span;
+        n_range_data.status   = ST_FLUSHED;
+        n_range_data.mark     = 1'b1;
+        nxt.rq_fi             = cur.rq_pi;
+        nxt.rq_ci             = cur.rq_pi;
+        n_we                  = 1'b1;
+      end
+
+      OP_DRAIN_END: begin
+        nxt.state = (cur.cause == ST_OK) ? QPS_RESET : QPS_ERROR;
+        n_we      = 1'b1;
+        n_flag_we = 1'b1;
+      end
+
+      default: begin
+      end
+    endcase
+
+    if (to_drain) begin
+      nxt.state = QPS_DRAINING;
+      n_we      = 1'b1;
+      n_flag_we = 1'b1;
+      n_drain   = 1'b1;
+    end
+
+    // Freed cache slots or new entries put the QP on the work list
+    if ((s1_op.kind == OP_SQ_DB) || (s1_op.kind == OP_RQ_DB) || (s1_op.kind == OP_SEND_DONE) ||
+        (s1_op.kind == OP_RECV_DONE)) begin
+      if ((nxt.state == QPS_READY) && !cur.listed) begin
+        n_work = fetchable(nxt.sq_pi, nxt.sq_fi, nxt.sq_ci) ||
+            fetchable(nxt.rq_pi, nxt.rq_fi, nxt.rq_ci);
+        nxt.listed = n_work;
+        n_we = n_we || n_work;
+      end
+    end
+  end
+
+  // S2 AND OUTPUT REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid         <= 1'b0;
+      s1_hit2          <= 1'b0;
+      s1_hit3          <= 1'b0;
+      s2_valid         <= 1'b0;
+      s2_we            <= 1'b0;
+      s2_flag_we       <= 1'b0;
+      rsp_valid        <= 1'b0;
+      range_valid      <= 1'b0;
+      burst_valid      <= 1'b0;
+      burst_refund     <= 1'b0;
+      ev_valid         <= 1'b0;
+      tmpl_wr_valid    <= 1'b0;
+      rcv_init_valid   <= 1'b0;
+      drain_push_valid <= 1'b0;
+      work_push        <= 1'b0;
+      fetch_err_done   <= 1'b0;
+      cnt_db_ignored   <= 1'b0;
+      cnt_cmd_refused  <= 1'b0;
+    end else begin
+      s1_valid         <= s0_valid;
+      s1_hit2          <= s0_valid && s1_valid && (s1_op.qpn == s0_op.qpn);
+      s1_hit3          <= s0_valid && s2_valid && (s2_qpn == s0_op.qpn);
+      s2_valid         <= s1_valid;
+      s2_we            <= s1_valid && n_we;
+      s2_flag_we       <= s1_valid && n_flag_we;
+      rsp_valid        <= s1_valid && n_rsp;
+      range_valid      <= s1_valid && n_range;
+      burst_valid      <= s1_valid && n_burst;
+      burst_refund     <= s1_valid && n_refund;
+      ev_valid         <= s1_valid && n_ev;
+      tmpl_wr_valid    <= s1_valid && n_tmpl;
+      rcv_init_valid   <= s1_valid && n_rcv;
+      drain_push_valid <= s1_valid && n_drain;
+      work_push        <= s1_valid && n_work;
+      fetch_err_done   <= s1_valid && (s1_op.kind == OP_FETCH_ERROR);
+      cnt_db_ignored   <= s1_valid && n_db_ignored;
+      cnt_cmd_refused  <= s1_valid && n_refused;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_op                  <= s0_op;
+    s2_kind                <= s1_op.kind;
+    s2_qpn                 <= s1_op.qpn;
+    s2_word                <= nxt;
+    s2_parser_bit          <= n_parser_bit;
+    s2_fetch_bit           <= (nxt.state == QPS_READY);
+    s3_word                <= s2_word;
+    rsp.ok                 <= n_ok;
+    rsp.state              <= cur.state;
+    rsp.cause              <= cur.cause;
+    range                  <= n_range_data;
+    burst                  <= n_burst_data;
+    drain_push_qpn         <= s1_op.qpn;
+    work_push_qpn          <= s1_op.qpn;
+    ev                     <= '0;
+    ev.kind                <= EV_QP_CMD;
+    ev.qpn                 <= s1_op.qpn;
+    ev.body.qp_cmd.op      <= n_ev_open ? QPC_OPEN : QPC_FLUSH;
+    ev.body.qp_cmd.mtu_log <= n_ev_open ? setup.mtu_log : '0;
+    ev.body.qp_cmd.snd_psn <= n_ev_open ? setup.sq_psn : '0;
+    tmpl_wr.qpn            <= s1_op.qpn;
+    tmpl_wr.peer_qpn       <= setup.peer_qpn;
+    tmpl_wr.peer_ip        <= setup.peer_ip;
+    tmpl_wr.mtu_log        <= setup.mtu_log;
+    rcv_init.qpn           <= s1_op.qpn;
+    rcv_init.open          <= n_rcv_open;
+    rcv_init.rcv_psn       <= n_rcv_open ? setup.rq_psn : '0;
+  end
+
+`ifndef SYNTHESIS
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {g_gen, g_cmpl, g_ferr, g_drain, g_cmd, g_cq, g_rcq, g_fetch}
+  ));
+  a_err_fifo_gen :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_q_push |-> gen_q_in_ready);
+  a_err_fifo_cmpl :
+  assert property (@(posedge clk) disable iff (!rst_n) cmpl_q_push |-> cmpl_q_in_ready);
+  a_work_room :
+  assert property (@(posedge clk) disable iff (!rst_n) work_push |-> work_in_ready);
+  a_no_op_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !s0_valid);
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+  a_cq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_req_valid && !cq_req_ready |=> cq_req_valid && $stable(
+      cq_req
+  ));
+  a_rcq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rcq_req_valid && !rcq_req_ready |=> rcq_req_valid && $stable(
+      rcq_req
+  ));
+  a_fatal_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_req_valid && (cq_req.kind == CR_FATAL) |-> cq_req.status != ST_OK);
+  // Only fetched send entries complete, and receive completions come in RQ order
+  a_send_done_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_op.kind == OP_SEND_DONE) && live_state(
+      cur.state
+  ) |-> (idx_t'(s1_op.idx - cur.sq_ci) <= idx_t'(cur.sq_fi - cur.sq_ci)));
+  a_recv_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_op.kind == OP_RECV_DONE) && live_state(
+      cur.state
+  ) |-> (s1_op.idx == cur.rq_ci) && (cur.rq_ci != cur.rq_fi));
+  a_recv_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && ((s1_op.kind == OP_RECV_DONE) || (s1_op.kind == OP_SEND_DONE)) |->
+    live_state(
+      cur.state
+  ));
+  a_fetch_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && (s1_op.kind == OP_FETCH) |-> cur.listed);
+  a_slots_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && live_state(
+      cur.state
+  ) |-> (idx_t'(cur.sq_fi - cur.sq_ci) <= IDX_W'(SLOTS)) &&
+      (idx_t'(cur.rq_fi - cur.rq_ci) <= IDX_W'(SLOTS)));
+  a_drain_ops_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && ((s1_op.kind == OP_DRAIN_START) || (s1_op.kind == OP_DRAIN_SQ) ||
+                 (s1_op.kind == OP_DRAIN_RQ) || (s1_op.kind == OP_DRAIN_END)) |->
+    cur.state == QPS_DRAINING);
+`endif
+
+endmodule

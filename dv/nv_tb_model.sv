@@ -1,0 +1,508 @@
+package nv_tb_model_pkg;
+  import nv_tb_pkg::*;
+
+  localparam int DRAIN_NONE = -1;
+
+  class nv_tb_send_entry;
+    longint unsigned wr_id;
+    longint unsigned addr;
+    longint unsigned length;
+    int unsigned     index;
+    int              msn;          // -1 when over 16 MB and never sent
+  endclass
+
+  class nv_tb_recv_entry;
+    longint unsigned wr_id;
+    longint unsigned addr;
+    longint unsigned length;
+    int unsigned     index;
+    int              position;     // receive entries posted since open
+    int              region;
+    bit              checked;
+  endclass
+
+  class nv_tb_message;
+    longint unsigned addr;
+    longint unsigned length;
+    int              msn;
+    logic [23:0]     first_psn;
+    longint unsigned packets;
+    bit              send_done;
+    bit              delivered;
+  endclass
+
+  class nv_tb_qp;
+    int              engine;
+    int              qpn;
+    int              peer_engine;
+    int              peer_qpn;
+    logic [31:0]     peer_ip;
+    int              scq;
+    int              rcq;
+    int              mtu_log;
+    logic [23:0]     sq_psn;
+    logic [23:0]     rq_psn;
+    logic [23:0]     next_psn;
+    bit              opened;
+    int              incarnation;
+    int unsigned     sq_posted;
+    int unsigned     rq_posted;
+    nv_tb_send_entry sq_pending[$];
+    nv_tb_recv_entry rq_pending[$];
+    nv_tb_recv_entry rq_all[$];
+    nv_tb_message    messages[$];
+    int              drain;
+    bit              sq_cut;
+    bit              rq_cut;
+    int              send_done;
+    int              recv_done;
+    int              status_count[5];
+  endclass
+
+  class nv_tb_engine_cfg;
+    logic [47:0] local_mac;
+    logic [47:0] gw_mac;
+    logic [31:0] local_ip;
+    logic [15:0] udp_port;
+  endclass
+
+  class nv_tb_model;
+    nv_tb_qp         qps[int];          // key engine * 65536 + QPN
+    nv_tb_engine_cfg cfg[2];
+    longint unsigned packets_expected[2];    // new data packets each engine must send
+    longint unsigned completions_seen[2];
+    longint unsigned frames_checked[2];
+    longint unsigned data_frames_checked[2];
+    longint unsigned bytes_checked;
+    bit              scramble_after_send = 1;
+    longint unsigned scramble_limit = 64'd1 << 20;
+    int              verbose;
+
+    function new();
+      for (int e = 0; e < 2; e++) cfg[e] = new;
+    endfunction
+
+    function nv_tb_qp find(int engine, int qpn);
+      if (!qps.exists(engine * 65536 + qpn)) return null;
+      return qps[engine * 65536 + qpn];
+    endfunction
+
+    // HOST OPERATIONS
+    function void qp_opened(int engine, int qpn, int peer_qpn, logic [31:0] peer_ip, int mtu_log,
+                            logic [23:0] sq_psn, logic [23:0] rq_psn, int scq, int rcq);
+      nv_tb_qp qp = find(engine, qpn);
+      if (qp == null) begin
+        qp = new;
+        qps[engine * 65536 + qpn] = qp;
+        qp.incarnation = 0;
+      end else begin
+        if (qp.sq_pending.size() != 0 || qp.rq_pending.size() != 0)
+          tb_error($sformatf("model: engine %0d QP %0d reopened with %0d send and %0d receive entries never completed",
+                             engine, qpn, qp.sq_pending.size(), qp.rq_pending.size()));
+        qp.incarnation++;
+      end
+      qp.engine = engine;
+      qp.qpn = qpn;
+      qp.peer_engine = 1 - engine;
+      qp.peer_qpn = peer_qpn;
+      qp.peer_ip = peer_ip;
+      qp.scq = scq;
+      qp.rcq = rcq;
+      qp.mtu_log = mtu_log;
+      qp.sq_psn = sq_psn;
+      qp.rq_psn = rq_psn;
+      qp.next_psn = sq_psn;
+      qp.opened = 1;
+      qp.sq_posted = 0;
+      qp.rq_posted = 0;
+      qp.sq_pending.delete();
+      qp.rq_pending.delete();
+      qp.rq_all.delete();
+      qp.messages.delete();
+      qp.drain = DRAIN_NONE;
+      qp.sq_cut = 0;
+      qp.rq_cut = 0;
+    endfunction
+
+    function int unsigned post_send(int engine, int qpn, longint unsigned wr_id,
+                                    longint unsigned addr, longint unsigned length);
+      nv_tb_qp qp = find(engine, qpn);
+      nv_tb_send_entry entry = new;
+      entry.wr_id = wr_id;
+      entry.addr = addr;
+      entry.length = length;
+      entry.index = qp.sq_posted & 16'hFFFF;
+      entry.msn = -1;
+      if (length <= MAX_MSG_BYTES) begin
+        nv_tb_message message = new;
+        message.addr = addr;
+        message.length = length;
+        message.msn = qp.messages.size();
+        message.first_psn = qp.next_psn;
+        message.packets = packets_of(length, qp.mtu_log);
+        qp.next_psn = psn_add(qp.next_psn, message.packets);
+        qp.messages.push_back(message);
+        entry.msn = message.msn;
+        packets_expected[engine] += message.packets;
+      end
+      qp.sq_posted++;
+      qp.sq_pending.push_back(entry);
+      return entry.index;
+    endfunction
+
+    function int unsigned post_recv(int engine, int qpn, longint unsigned wr_id,
+                                    longint unsigned addr, longint unsigned length);
+      nv_tb_qp qp = find(engine, qpn);
+      nv_tb_recv_entry entry = new;
+      entry.wr_id = wr_id;
+      entry.addr = addr;
+      entry.length = length;
+      entry.index = qp.rq_posted & 16'hFFFF;
+      entry.position = qp.rq_all.size();
+      entry.region = get_store(engine).add_region(addr, length,
+                       $sformatf("engine %0d QP %0d receive entry %0d", engine, qpn, entry.index));
+      qp.rq_posted++;
+      qp.rq_pending.push_back(entry);
+      qp.rq_all.push_back(entry);
+      return entry.index;
+    endfunction
+
+    // A drain is announced before the operation or fault that causes it
+    function void expect_drain(int engine, int qpn, int reason);
+      nv_tb_qp qp = find(engine, qpn);
+      qp.drain = reason;
+    endfunction
+
+    function void qp_closed(int engine, int qpn);
+      nv_tb_qp qp = find(engine, qpn);
+      if (qp != null) qp.opened = 0;
+    endfunction
+
+    function int pending(int engine);
+      int count = 0;
+      foreach (qps[key])
+        if (qps[key].engine == engine) count += qps[key].sq_pending.size() + qps[key].rq_pending.size();
+      return count;
+    endfunction
+
+    function int pending_qp(int engine, int qpn);
+      nv_tb_qp qp = find(engine, qpn);
+      if (qp == null) return 0;
+      return qp.sq_pending.size() + qp.rq_pending.size();
+    endfunction
+
+    // RECEIVE BUFFER CONTENT
+    // Bytes of a packet that fits the buffer are the message's, every other
+    // byte of the buffer keeps its content from before the post.
+    function bit compare_buffer(int dst_engine, nv_tb_recv_entry entry, int src_engine,
+                                nv_tb_message message, int mtu_log, string what);
+      nv_tb_store dst = get_store(dst_engine);
+      nv_tb_store src = get_store(src_engine);
+      longint unsigned mtu = 64'd1 << mtu_log;
+      int errors = 0;
+      for (longint unsigned i = 0; i < entry.length; i++) begin
+        byte unsigned expected;
+        byte unsigned seen;
+        longint unsigned packet_end = ((i >> mtu_log) + 1) << mtu_log;
+        if (packet_end > message.length) packet_end = message.length;
+        if (i < message.length && packet_end <= entry.length)
+          expected = src.read_byte(message.addr + i);
+        else
+          expected = default_byte(entry.addr + i);
+        seen = dst.read_byte(entry.addr + i);
+        if (seen != expected) begin
+          if (errors < 8)
+            tb_error($sformatf("model: %s byte %0d of %0d (address 0x%0h) is 0x%02h, expected 0x%02h",
+                               what, i, entry.length, entry.addr + i, seen, expected));
+          errors++;
+        end
+      end
+      bytes_checked += entry.length;
+      if (errors > 8) tb_error($sformatf("model: %s has %0d wrong bytes in all", what, errors));
+      return errors == 0;
+    endfunction
+
+    // COMPLETIONS
+    function void completion(int engine, nv_tb_cqe_t c);
+      nv_tb_qp qp = find(engine, c.qpn);
+      string where = $sformatf("engine %0d CQ %0d slot %0d", engine, c.cq, c.slot);
+      completions_seen[engine]++;
+      if (verbose)
+        $display("[%0t] model: %s QPN %0d %s index %0d wr_id 0x%0h bytes %0d %s", $time, where, c.qpn,
+                 c.recv ? "recv" : "send", c.index, c.wr_id, c.byte_count, status_name(c.status));
+      if (!c.reserved_ok) tb_error($sformatf("model: %s has nonzero reserved bits", where));
+      if (qp == null) begin
+        tb_error($sformatf("model: %s names QPN %0d, never opened", where, c.qpn));
+        return;
+      end
+      if (c.recv) recv_completion(qp, c, where);
+      else send_completion(qp, c, where);
+    endfunction
+
+    function void send_completion(nv_tb_qp qp, nv_tb_cqe_t c, string where);
+      nv_tb_send_entry entry;
+      int normal;
+      bit status_ok;
+      if (c.cq != qp.scq)
+        tb_error($sformatf("model: %s send completion of QP %0d, whose send CQ is %0d", where, qp.qpn, qp.scq));
+      if (qp.sq_pending.size() == 0) begin
+        tb_error($sformatf("model: %s extra send completion for QP %0d index %0d (%s)",
+                           where, qp.qpn, c.index, status_name(c.status)));
+        return;
+      end
+      entry = qp.sq_pending.pop_front();
+      normal = entry.msn < 0 ? ST_LENGTH_ERROR : ST_OK;
+      if (c.index != entry.index)
+        tb_error($sformatf("model: %s send index %0d, expected %0d (SQ order)", where, c.index, entry.index));
+      if (c.wr_id != entry.wr_id)
+        tb_error($sformatf("model: %s send wr_id 0x%0h, expected 0x%0h", where, c.wr_id, entry.wr_id));
+      if (c.byte_count != entry.length[31:0])
+        tb_error($sformatf("model: %s send byte count %0d, expected the posted %0d", where, c.byte_count, entry.length));
+
+      if (qp.drain == DRAIN_NONE) status_ok = c.status == normal;
+      else if (qp.sq_cut) status_ok = c.status == ST_FLUSHED;
+      else if (c.status == normal) status_ok = 1;
+      else if (qp.drain == ST_FLUSHED) begin
+        status_ok = c.status == ST_FLUSHED;
+        qp.sq_cut = 1;
+      end else begin
+        status_ok = c.status == qp.drain;
+        qp.sq_cut = 1;
+      end
+      if (!status_ok)
+        tb_error($sformatf("model: %s send index %0d status %s, expected %s%s", where, c.index,
+                           status_name(c.status), status_name(normal),
+                           qp.drain == DRAIN_NONE ? "" : $sformatf(" or the drain's %s", status_name(qp.drain))));
+      if (c.status <= ST_FLUSHED) qp.status_count[c.status]++;
+      qp.send_done++;
+
+      // Buffer reuse: the peer's memory must hold the message already
+      if (c.status == ST_OK && entry.msn >= 0) begin
+        nv_tb_message message = qp.messages[entry.msn];
+        nv_tb_qp peer = find(qp.peer_engine, qp.peer_qpn);
+        message.send_done = 1;
+        if (peer == null || entry.msn >= peer.rq_all.size())
+          tb_error($sformatf("model: %s send index %0d completed OK, but the peer never posted receive entry %0d",
+                             where, c.index, entry.msn));
+        else if (!peer.rq_all[entry.msn].checked) begin
+          void'(compare_buffer(peer.engine, peer.rq_all[entry.msn], qp.engine, message, qp.mtu_log,
+                               $sformatf("engine %0d QP %0d receive entry %0d at send completion",
+                                         peer.engine, peer.qpn, peer.rq_all[entry.msn].index)));
+          peer.rq_all[entry.msn].checked = 1;
+        end
+        if (scramble_after_send && entry.length <= scramble_limit)
+          get_store(qp.engine).scramble(entry.addr, entry.length, entry.msn);
+      end
+    endfunction
+
+    function void recv_completion(nv_tb_qp qp, nv_tb_cqe_t c, string where);
+      nv_tb_recv_entry entry;
+      nv_tb_qp peer;
+      nv_tb_message message;
+      int normal;
+      bit status_ok;
+      if (c.cq != qp.rcq)
+        tb_error($sformatf("model: %s receive completion of QP %0d, whose receive CQ is %0d", where, qp.qpn, qp.rcq));
+      if (qp.rq_pending.size() == 0) begin
+        tb_error($sformatf("model: %s extra receive completion for QP %0d index %0d (%s)",
+                           where, qp.qpn, c.index, status_name(c.status)));
+        return;
+      end
+      entry = qp.rq_pending.pop_front();
+      get_store(qp.engine).close_region(entry.region);
+      if (c.index != entry.index)
+        tb_error($sformatf("model: %s receive index %0d, expected %0d (RQ order)", where, c.index, entry.index));
+      if (c.wr_id != entry.wr_id)
+        tb_error($sformatf("model: %s receive wr_id 0x%0h, expected 0x%0h", where, c.wr_id, entry.wr_id));
+      if (c.status <= ST_FLUSHED) qp.status_count[c.status]++;
+      qp.recv_done++;
+
+      peer = find(qp.peer_engine, qp.peer_qpn);
+      if (peer != null && entry.position < peer.messages.size()) message = peer.messages[entry.position];
+      normal = message == null ? -1 : (message.length > entry.length ? ST_LENGTH_ERROR : ST_OK);
+
+      if (qp.drain != DRAIN_NONE && (qp.rq_cut || c.status != normal || normal < 0)) begin
+        if (qp.rq_cut) status_ok = c.status == ST_FLUSHED;
+        else status_ok = c.status == ST_FLUSHED || (qp.drain == ST_DMA_ERROR && c.status == ST_DMA_ERROR);
+        qp.rq_cut = 1;
+        if (!status_ok)
+          tb_error($sformatf("model: %s receive index %0d status %s during a drain for %s", where, c.index,
+                             status_name(c.status), status_name(qp.drain)));
+        return;
+      end
+      if (message == null) begin
+        tb_error($sformatf("model: %s receive index %0d completed %s, but the peer sent no message %0d",
+                           where, c.index, status_name(c.status), entry.position));
+        return;
+      end
+      if (c.status != normal)
+        tb_error($sformatf("model: %s receive index %0d status %s, expected %s (message %0d bytes, buffer %0d)",
+                           where, c.index, status_name(c.status), status_name(normal), message.length, entry.length));
+      if (c.byte_count != message.length[31:0])
+        tb_error($sformatf("model: %s receive byte count %0d, expected the message length %0d",
+                           where, c.byte_count, message.length));
+      message.delivered = 1;
+      if (!entry.checked)
+        void'(compare_buffer(qp.engine, entry, peer.engine, message, peer.mtu_log,
+                             $sformatf("engine %0d QP %0d receive entry %0d", qp.engine, qp.qpn, entry.index)));
+      entry.checked = 1;
+    endfunction
+
+    // WIRE CHECK
+    // Every transmitted frame is checked against the engine's settings and the
+    // message it belongs to. Payload bytes are checked only while the send is
+    // not completed, since the host may reuse the buffer after that.
+    function void wire_frame(int engine, byte unsigned frame[$]);
+      int length = frame.size();
+      int sum = 0;
+      int ip_total;
+      int udp_length;
+      int sport;
+      int dport;
+      int opcode;
+      int dest_qpn;
+      logic [23:0] psn;
+      int msn;
+      longint unsigned offset;
+      nv_tb_qp qp;
+      nv_tb_engine_cfg ec = cfg[engine];
+      string where;
+      frames_checked[engine]++;
+      where = $sformatf("wire: frame %0d from engine %0d", frames_checked[engine], engine);
+      if (length < 14 + 20 + 8 + 16) begin
+        tb_error($sformatf("%s is %0d bytes, too short for any transport frame", where, length));
+        return;
+      end
+      if (be(frame, 0, 6) != ec.gw_mac || be(frame, 6, 6) != ec.local_mac)
+        tb_error($sformatf("%s has MACs %012h <- %012h, expected %012h <- %012h", where,
+                           be(frame, 0, 6), be(frame, 6, 6), ec.gw_mac, ec.local_mac));
+      if (be(frame, 12, 2) != 16'h0800) begin
+        tb_error($sformatf("%s has EtherType %04h", where, be(frame, 12, 2)));
+        return;
+      end
+      if (frame[14] != 8'h45 || frame[15] != 0)
+        tb_error($sformatf("%s has IPv4 version/IHL %02h and DSCP/ECN %02h", where, frame[14], frame[15]));
+      ip_total = be(frame, 16, 2);
+      if (ip_total != length - 14)
+        tb_error($sformatf("%s has IPv4 total length %0d for %0d bytes after Ethernet", where, ip_total, length - 14));
+      if (be(frame, 18, 2) != 0 || be(frame, 20, 2) != 16'h4000 || frame[22] != 64 || frame[23] != 17)
+        tb_error($sformatf("%s has id %04h, flags %04h, TTL %0d, protocol %0d", where,
+                           be(frame, 18, 2), be(frame, 20, 2), frame[22], frame[23]));
+      for (int i = 0; i < 20; i += 2) sum += be(frame, 14 + i, 2);
+      while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+      if (sum != 16'hFFFF) tb_error($sformatf("%s has a wrong IPv4 header checksum %04h", where, be(frame, 24, 2)));
+      if (be(frame, 26, 4) != ec.local_ip)
+        tb_error($sformatf("%s has source IP %08h, expected %08h", where, be(frame, 26, 4), ec.local_ip));
+      sport = be(frame, 34, 2);
+      dport = be(frame, 36, 2);
+      udp_length = be(frame, 38, 2);
+      if (dport != ec.udp_port || udp_length != ip_total - 20 || be(frame, 40, 2) != 0)
+        tb_error($sformatf("%s has UDP ports %04h -> %04h, length %0d, checksum %04h", where,
+                           sport, dport, udp_length, be(frame, 40, 2)));
+      opcode = frame[42];
+      dest_qpn = be(frame, 43, 3);
+      qp = (sport >= 16'hC000) ? find(engine, sport - 16'hC000) : null;
+      if (qp == null) begin
+        tb_error($sformatf("%s has UDP source port %04h, no QP of the engine opened", where, sport));
+        return;
+      end
+      if (dest_qpn != qp.peer_qpn || be(frame, 30, 4) != qp.peer_ip)
+        tb_error($sformatf("%s of QP %0d goes to QPN %0d at %08h, expected QPN %0d at %08h", where, qp.qpn,
+                           dest_qpn, be(frame, 30, 4), qp.peer_qpn, qp.peer_ip));
+      psn = be(frame, 47, 3);
+
+      if (opcode == OP_ACK) begin
+        nv_tb_qp sender = find(1 - engine, dest_qpn);
+        if (udp_length != 8 + 24)
+          tb_error($sformatf("%s is an ACK with UDP length %0d", where, udp_length));
+        if (sender != null && sender.opened) begin
+          logic [23:0] done = psn - sender.sq_psn;
+          logic [23:0] posted = sender.next_psn - sender.sq_psn;
+          if (done > posted)
+            tb_error($sformatf("%s ACKs PSN %06h, beyond the %0d PSNs QP %0d of engine %0d has posted",
+                               where, psn, posted, dest_qpn, 1 - engine));
+          if (be(frame, 50, 2) > sender.messages.size())
+            tb_error($sformatf("%s confirms %0d messages, only %0d posted", where, be(frame, 50, 2),
+                               sender.messages.size()));
+        end
+        return;
+      end
+
+      if (opcode < OP_FIRST || opcode > OP_ONLY) begin
+        tb_error($sformatf("%s has opcode %02h", where, opcode));
+        return;
+      end
+      data_frames_checked[engine]++;
+      if (frame[46] != 0 || frame[52] != 0 || frame[53] != 0)
+        tb_error($sformatf("%s has nonzero reserved header bytes", where));
+      msn = be(frame, 50, 2);
+      offset = be(frame, 54, 4);
+      if (msn >= qp.messages.size()) begin
+        tb_error($sformatf("%s carries message %0d of QP %0d, only %0d posted", where, msn, qp.qpn, qp.messages.size()));
+        return;
+      end
+      begin
+        nv_tb_message message = qp.messages[msn];
+        longint unsigned mtu = 64'd1 << qp.mtu_log;
+        longint unsigned index = offset >> qp.mtu_log;
+        longint unsigned payload = length - 58;
+        longint unsigned expected_payload;
+        int expected_opcode;
+        if ((offset & (mtu - 1)) != 0) begin
+          tb_error($sformatf("%s has offset %0d, not a multiple of the MTU %0d", where, offset, mtu));
+          return;
+        end
+        if (index >= message.packets) begin
+          tb_error($sformatf("%s has offset %0d past message %0d of %0d bytes", where, offset, msn, message.length));
+          return;
+        end
+        expected_payload = message.length - offset;
+        if (expected_payload > mtu) expected_payload = mtu;
+        if (message.packets == 1) expected_opcode = OP_ONLY;
+        else if (index == 0) expected_opcode = OP_FIRST;
+        else if (index == message.packets - 1) expected_opcode = OP_LAST;
+        else expected_opcode = OP_MIDDLE;
+        if (psn != psn_add(message.first_psn, index) || opcode != expected_opcode || payload != expected_payload)
+          tb_error($sformatf("%s (QP %0d message %0d offset %0d) has PSN %06h opcode %0d payload %0d, expected %06h %0d %0d",
+                             where, qp.qpn, msn, offset, psn, opcode, payload,
+                             psn_add(message.first_psn, index), expected_opcode, expected_payload));
+        else if (!message.send_done) begin
+          nv_tb_store src = get_store(engine);
+          for (longint unsigned i = 0; i < payload; i++)
+            if (frame[58 + i] != src.read_byte(message.addr + offset + i)) begin
+              tb_error($sformatf("%s (QP %0d message %0d) payload byte %0d is %02h, expected %02h", where, qp.qpn,
+                                 msn, offset + i, frame[58 + i], src.read_byte(message.addr + offset + i)));
+              break;
+            end
+        end
+      end
+    endfunction
+
+    function longint unsigned be(const ref byte unsigned frame[$], input int start, input int bytes);
+      longint unsigned value = 0;
+      for (int i = 0; i < bytes; i++) value = (value << 8) | frame[start + i];
+      return value;
+    endfunction
+
+    // END OF TEST
+    function void final_check();
+      foreach (qps[key]) begin
+        nv_tb_qp qp = qps[key];
+        if (qp.sq_pending.size() != 0)
+          tb_error($sformatf("model: engine %0d QP %0d has %0d send entries never completed (first index %0d)",
+                             qp.engine, qp.qpn, qp.sq_pending.size(), qp.sq_pending[0].index));
+        if (qp.rq_pending.size() != 0)
+          tb_error($sformatf("model: engine %0d QP %0d has %0d receive entries never completed (first index %0d)",
+                             qp.engine, qp.qpn, qp.rq_pending.size(), qp.rq_pending[0].index));
+      end
+    endfunction
+  endclass
+
+  nv_tb_model model;
+
+  function automatic nv_tb_model get_model();
+    if (model == null) model = new;
+    return model;
+  endfunction
+
+endpackage

@@ -1,0 +1,8 @@
+dv/nv_tb_pkg.sv
+dv/nv_tb_model.sv
+dv/nv_tb_axil.sv
+dv/nv_tb_host.sv
+dv/nv_tb_link.sv
+dv/nv_tb_tests.sv
+dv/nv_tb_axi_mem.sv
+dv/tb_top.sv

@@ -22,7 +22,10 @@ module nv_pkt_gen_table
 
     // tx_next read port
     input  logic txn_rd_valid,
+    // QPN bits above the table index are zero below 4,096 QPs
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qpn_t txn_rd_qpn,
+    /* verilator lint_on UNUSEDSIGNAL */
     output psn_t txn_rd_psn,
 
     // Read resources

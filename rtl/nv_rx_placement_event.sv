@@ -21,7 +21,10 @@ module nv_rx_placement_event
 
     // rcv_nxt and SACK map after each operation
     input logic    ack_we,
+    // QPN bits above the table index are zero below 4,096 QPs
+    /* verilator lint_off UNUSEDSIGNAL */
     input qpn_t    ack_qpn,
+    /* verilator lint_on UNUSEDSIGNAL */
     input pl_ack_t ack,
 
     // Confirmed count after a completion

@@ -120,7 +120,7 @@ module nv_scheduler
 
   assign pick_ret  = ret_head_valid && (turn_ret || !new_head_valid);
   assign deq_valid = (new_head_valid || ret_head_valid) && disp_ok;
-  assign deq_qpn   = qpn_t'(pick_ret ? ret_head : new_head);
+  assign deq_qpn   = pick_ret ? qpn_t'(ret_head) : qpn_t'(new_head);
   assign new_pop   = deq_valid && !pick_ret;
   assign ret_pop   = deq_valid && pick_ret;
 

@@ -103,4 +103,32 @@ package nv_host_pkg;
     logic        mark;      // last range of a drain
   } nv_cpl_range_t;
 
+  // QP PIPELINE OPERATIONS
+  typedef enum logic [3:0] {
+    OP_OPEN        = 4'd0,
+    OP_RESET       = 4'd1,
+    OP_STAT        = 4'd2,
+    OP_SQ_DB       = 4'd3,
+    OP_RQ_DB       = 4'd4,
+    OP_OPEN_DONE   = 4'd5,
+    OP_ERROR       = 4'd6,
+    OP_FETCH_ERROR = 4'd7,
+    OP_SEND_DONE   = 4'd8,
+    OP_RECV_DONE   = 4'd9,
+    OP_FETCH       = 4'd10,
+    OP_DRAIN_START = 4'd11,
+    OP_DRAIN_SQ    = 4'd12,
+    OP_DRAIN_RQ    = 4'd13,
+    OP_DRAIN_END   = 4'd14
+  } nv_qp_op_e;
+
+  typedef struct packed {
+    nv_qp_op_e   kind;
+    qpn_t        qpn;
+    idx_t        idx;
+    logic [15:0] mask;
+    len_t        bytes;
+    nv_status_e  status;
+  } nv_qp_op_t;
+
 endpackage

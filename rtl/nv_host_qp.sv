@@ -96,7 +96,6 @@ module nv_host_qp
 
   localparam int unsigned SLOTS = CFG.wqe_slots;
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned ERR_DEPTH = 8;
   localparam logic [RING_LOG_W-1:0] PAGE_LOG = RING_LOG_W'($clog2(PAGE_WQES));
   localparam int unsigned WRAP_W = $clog2(PAGE_WQES + 1);
 
@@ -122,34 +121,6 @@ module nv_host_qp
 
   localparam int unsigned WORD_W = $bits(word_t);
 
-  // OPERATIONS
-  typedef enum logic [3:0] {
-    OP_OPEN        = 4'd0,
-    OP_RESET       = 4'd1,
-    OP_STAT        = 4'd2,
-    OP_SQ_DB       = 4'd3,
-    OP_RQ_DB       = 4'd4,
-    OP_OPEN_DONE   = 4'd5,
-    OP_ERROR       = 4'd6,
-    OP_FETCH_ERROR = 4'd7,
-    OP_SEND_DONE   = 4'd8,
-    OP_RECV_DONE   = 4'd9,
-    OP_FETCH       = 4'd10,
-    OP_DRAIN_START = 4'd11,
-    OP_DRAIN_SQ    = 4'd12,
-    OP_DRAIN_RQ    = 4'd13,
-    OP_DRAIN_END   = 4'd14
-  } op_e;
-
-  typedef struct packed {
-    op_e         kind;
-    qpn_t        qpn;
-    idx_t        idx;
-    logic [15:0] mask;
-    len_t        bytes;
-    nv_status_e  status;
-  } op_t;
-
   typedef struct packed {
     logic           can;
     logic           more;
@@ -159,12 +130,12 @@ module nv_host_qp
     addr_t          addr;
   } plan_t;
 
-  function automatic logic uses_range(input op_e kind);
+  function automatic logic uses_range(input nv_qp_op_e kind);
     return (kind == OP_SEND_DONE) || (kind == OP_RECV_DONE) || (kind == OP_DRAIN_SQ) ||
       (kind == OP_DRAIN_RQ);
   endfunction
 
-  function automatic logic uses_ev(input op_e kind);
+  function automatic logic uses_ev(input nv_qp_op_e kind);
     return (kind == OP_OPEN) || (kind == OP_DRAIN_START);
   endfunction
 
@@ -172,8 +143,8 @@ module nv_host_qp
     return (IDX_W + 1)'(1) << log2;
   endfunction
 
-  // Next burst of one queue: bounded by posted entries, free cache slots, the ring end and
-  // the 4 KB page.
+  // Next burst of one queue, bounded by posted entries, free cache slots, the ring end and
+  // the 4 KB page
   function automatic plan_t plan_fetch(input ring_base_t base, input ring_log_t log2,
                                        input idx_t pi, input idx_t fi, input idx_t ci);
     plan_t                      plan;
@@ -223,134 +194,27 @@ module nv_host_qp
     return (dist_new != '0) && ({1'b0, dist_new} <= ring_size(log2)) && (dist_new >= dist_old);
   endfunction
 
-  // ERROR PULSE QUEUES
-  logic gen_q_valid;
-  logic gen_q_ready;
-  qpn_t gen_q_qpn;
-  logic gen_q_push;
-  qpn_t gen_last;
-  logic [$clog2(ERR_DEPTH+1)-1:0] gen_q_count;
-  logic cmpl_q_valid;
-  logic cmpl_q_ready;
-  qpn_t cmpl_q_qpn;
-  logic cmpl_q_push;
-  qpn_t cmpl_last;
-  logic [$clog2(ERR_DEPTH+1)-1:0] cmpl_q_count;
-  logic gen_q_in_ready;
-  logic cmpl_q_in_ready;
-
-  // A pulse for the QP that was pushed last and is still queued adds nothing.
-  assign gen_q_push  = gen_err_valid && !((gen_q_count != '0) && (gen_err_qpn == gen_last));
-  assign cmpl_q_push = cmpl_err_valid && !((cmpl_q_count != '0) && (cmpl_err_qpn == cmpl_last));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_last  <= '0;
-      cmpl_last <= '0;
-    end else begin
-      if (gen_q_push) begin
-        gen_last <= gen_err_qpn;
-      end
-      if (cmpl_q_push) begin
-        cmpl_last <= cmpl_err_qpn;
-      end
-    end
-  end
-
-  nv_fifo #(
-      .T    (qpn_t),
-      .DEPTH(ERR_DEPTH)
-  ) u_gen_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (gen_q_push),
-      .in_ready (gen_q_in_ready),
-      .in_data  (gen_err_qpn),
-      .out_valid(gen_q_valid),
-      .out_ready(gen_q_ready),
-      .out_data (gen_q_qpn),
-      .count    (gen_q_count)
-  );
-
-  nv_fifo #(
-      .T    (qpn_t),
-      .DEPTH(ERR_DEPTH)
-  ) u_cmpl_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmpl_q_push),
-      .in_ready (cmpl_q_in_ready),
-      .in_data  (cmpl_err_qpn),
-      .out_valid(cmpl_q_valid),
-      .out_ready(cmpl_q_ready),
-      .out_data (cmpl_q_qpn),
-      .count    (cmpl_q_count)
-  );
-
-  // WORK LIST
-  logic work_push;
-  qpn_t work_push_qpn;
-  logic work_valid;
-  logic work_pop;
-  qpn_t work_qpn;
-  logic work_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A QP is listed at most once, so the list cannot overflow.
-  logic [$clog2(CFG.num_qp+2)-1:0] work_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  nv_host_ram_fifo #(
-      .T    (qpn_t),
-      .DEPTH(CFG.num_qp)
-  ) u_work_list (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (work_push),
-      .in_ready (work_in_ready),
-      .in_data  (work_push_qpn),
-      .out_valid(work_valid),
-      .out_ready(work_pop),
-      .out_data (work_qpn),
-      .count    (work_count)
-  );
-
   // PIPELINE REGISTERS
   logic s1_valid;
-  op_t s1_op;
+  nv_qp_op_t s1_op;
   logic s1_hit2;
   logic s1_hit3;
   logic s2_valid;
-  op_e s2_kind;
+  nv_qp_op_e s2_kind;
   qpn_t s2_qpn;
   word_t s2_word;
   logic s2_we;
   word_t s3_word;
 
-  // ARBITRATION
+  // CREDITS
   logic range_ok;
   logic ev_ok;
   logic [1:0] range_busy;
   logic [1:0] ev_busy;
-  logic e_gen;
-  logic e_cmpl;
-  logic e_ferr;
-  logic e_drain;
-  logic e_cmd;
-  logic e_cq;
-  logic e_rcq;
-  logic e_fetch;
-  logic g_gen;
-  logic g_cmpl;
-  logic g_ferr;
-  logic g_drain;
-  logic g_cmd;
-  logic g_cq;
-  logic g_rcq;
-  logic g_fetch;
-  logic [1:0] rr_ptr;  // 0 completions, 1 receive completions, 2 fetch first
   logic s0_valid;
-  op_t s0_op;
-  logic cq_is_mark;
+  nv_qp_op_t s0_op;
+  logic work_push;
+  qpn_t work_push_qpn;
 
   assign range_busy = {1'b0, s1_valid && uses_range(
       s1_op.kind
@@ -360,129 +224,48 @@ module nv_host_qp
   assign ev_busy = {1'b0, s1_valid && uses_ev(s1_op.kind)} + {1'b0, s2_valid && uses_ev(s2_kind)};
   assign range_ok = RANGE_CREDIT_W'(range_busy) < range_credit;
   assign ev_ok = EV_CREDIT_W'(ev_busy) < ev_credit;
-  assign cq_is_mark = (cq_req.kind == CR_FLUSH_MARK);
 
-  assign e_gen = sweep_done && gen_q_valid;
-  assign e_cmpl = sweep_done && cmpl_q_valid;
-  assign e_ferr = sweep_done && fetch_err_valid;
-  assign e_drain = sweep_done && drain_op_valid &&
-                   ((drain_op == DR_START) ? ev_ok :
-                    ((drain_op == DR_SQ) || (drain_op == DR_RQ)) ? range_ok : 1'b1);
-  assign e_cmd = sweep_done && cmd_valid && ((cmd.kind == HC_OPEN) ? ev_ok : 1'b1);
-  assign e_cq    = sweep_done && cq_req_valid && !cq_is_mark &&
-                   ((cq_req.kind == CR_SEND_DONE) ? range_ok : 1'b1);
-  assign e_rcq = sweep_done && rcq_req_valid && range_ok;
-  assign e_fetch = sweep_done && work_valid && fetch_credit;
-
-  always_comb begin
-    logic rare;
-    g_gen   = e_gen;
-    g_cmpl  = e_cmpl && !e_gen;
-    g_ferr  = e_ferr && !e_gen && !e_cmpl;
-    g_drain = e_drain && !e_gen && !e_cmpl && !e_ferr;
-    g_cmd   = e_cmd && !e_gen && !e_cmpl && !e_ferr && !e_drain;
-    rare    = e_gen || e_cmpl || e_ferr || e_drain || e_cmd;
-    g_cq    = 1'b0;
-    g_rcq   = 1'b0;
-    g_fetch = 1'b0;
-    if (!rare) begin
-      unique case (rr_ptr)
-        2'd1: begin
-          g_rcq   = e_rcq;
-          g_fetch = e_fetch && !e_rcq;
-          g_cq    = e_cq && !e_rcq && !e_fetch;
-        end
-        2'd2: begin
-          g_fetch = e_fetch;
-          g_cq    = e_cq && !e_fetch;
-          g_rcq   = e_rcq && !e_fetch && !e_cq;
-        end
-        default: begin
-          g_cq    = e_cq;
-          g_rcq   = e_rcq && !e_cq;
-          g_fetch = e_fetch && !e_cq && !e_rcq;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_ptr <= 2'd0;
-    end else if (g_cq) begin
-      rr_ptr <= 2'd1;
-    end else if (g_rcq) begin
-      rr_ptr <= 2'd2;
-    end else if (g_fetch) begin
-      rr_ptr <= 2'd0;
-    end
-  end
-
-  assign gen_q_ready      = g_gen;
-  assign cmpl_q_ready     = g_cmpl;
-  assign fetch_err_ready  = g_ferr;
-  assign drain_op_ready   = g_drain;
-  assign cmd_ready        = g_cmd;
-  assign cq_req_ready     = cq_is_mark || g_cq;
-  assign rcq_req_ready    = g_rcq;
-  assign work_pop         = g_fetch;
-  assign fetch_admit      = g_fetch;
-  assign flush_mark_valid = cq_req_valid && cq_is_mark;
-  assign flush_mark_qpn   = cq_req.qpn;
-
-  // OPERATION SELECT
-  always_comb begin
-    s0_op        = '0;
-    s0_op.status = ST_DMA_ERROR;
-    s0_valid     = g_gen || g_cmpl || g_ferr || g_drain || g_cmd || g_cq || g_rcq || g_fetch;
-    if (g_gen) begin
-      s0_op.kind = OP_ERROR;
-      s0_op.qpn  = gen_q_qpn;
-    end else if (g_cmpl) begin
-      s0_op.kind = OP_ERROR;
-      s0_op.qpn  = cmpl_q_qpn;
-    end else if (g_ferr) begin
-      s0_op.kind = OP_FETCH_ERROR;
-      s0_op.qpn  = fetch_err_qpn;
-    end else if (g_drain) begin
-      s0_op.qpn = drain_qpn;
-      unique case (drain_op)
-        DR_START: s0_op.kind = OP_DRAIN_START;
-        DR_SQ:    s0_op.kind = OP_DRAIN_SQ;
-        DR_RQ:    s0_op.kind = OP_DRAIN_RQ;
-        default:  s0_op.kind = OP_DRAIN_END;
-      endcase
-    end else if (g_cmd) begin
-      s0_op.qpn = cmd.qpn;
-      s0_op.idx = cmd.pi;
-      unique case (cmd.kind)
-        HC_OPEN:  s0_op.kind = OP_OPEN;
-        HC_RESET: s0_op.kind = OP_RESET;
-        HC_SQ_DB: s0_op.kind = OP_SQ_DB;
-        HC_RQ_DB: s0_op.kind = OP_RQ_DB;
-        default:  s0_op.kind = OP_STAT;
-      endcase
-    end else if (g_cq) begin
-      s0_op.qpn    = cq_req.qpn;
-      s0_op.idx    = cq_req.upto_idx;
-      s0_op.mask   = cq_req.lenerr_mask;
-      s0_op.status = cq_req.status;
-      unique case (cq_req.kind)
-        CR_SEND_DONE: s0_op.kind = OP_SEND_DONE;
-        CR_OPEN_DONE: s0_op.kind = OP_OPEN_DONE;
-        default:      s0_op.kind = OP_ERROR;
-      endcase
-    end else if (g_rcq) begin
-      s0_op.kind   = OP_RECV_DONE;
-      s0_op.qpn    = rcq_req.qpn;
-      s0_op.idx    = rcq_req.rq_idx;
-      s0_op.bytes  = rcq_req.bytes;
-      s0_op.status = rcq_req.status;
-    end else if (g_fetch) begin
-      s0_op.kind = OP_FETCH;
-      s0_op.qpn  = work_qpn;
-    end
-  end
+  // REQUEST ARBITRATION
+  nv_host_qp_arb #(
+      .CFG      (CFG),
+      .cq_req_t (cq_req_t),
+      .rcq_req_t(rcq_req_t),
+      .cmd_t    (cmd_t)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sweep_done      (sweep_done),
+      .cmd_valid       (cmd_valid),
+      .cmd_ready       (cmd_ready),
+      .cmd             (cmd),
+      .cq_req_valid    (cq_req_valid),
+      .cq_req_ready    (cq_req_ready),
+      .cq_req          (cq_req),
+      .flush_mark_valid(flush_mark_valid),
+      .flush_mark_qpn  (flush_mark_qpn),
+      .rcq_req_valid   (rcq_req_valid),
+      .rcq_req_ready   (rcq_req_ready),
+      .rcq_req         (rcq_req),
+      .gen_err_valid   (gen_err_valid),
+      .gen_err_qpn     (gen_err_qpn),
+      .cmpl_err_valid  (cmpl_err_valid),
+      .cmpl_err_qpn    (cmpl_err_qpn),
+      .fetch_err_valid (fetch_err_valid),
+      .fetch_err_ready (fetch_err_ready),
+      .fetch_err_qpn   (fetch_err_qpn),
+      .drain_op_valid  (drain_op_valid),
+      .drain_op_ready  (drain_op_ready),
+      .drain_op        (drain_op),
+      .drain_qpn       (drain_qpn),
+      .fetch_credit    (fetch_credit),
+      .fetch_admit     (fetch_admit),
+      .work_push       (work_push),
+      .work_push_qpn   (work_push_qpn),
+      .range_ok        (range_ok),
+      .ev_ok           (ev_ok),
+      .op_valid        (s0_valid),
+      .op              (s0_op)
+  );
 
   // STATE RAM
   logic               sweeping;
@@ -933,36 +716,8 @@ module nv_host_qp
   end
 
 `ifndef SYNTHESIS
-  a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {g_gen, g_cmpl, g_ferr, g_drain, g_cmd, g_cq, g_rcq, g_fetch}
-  ));
-  a_err_fifo_gen :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_q_push |-> gen_q_in_ready);
-  a_err_fifo_cmpl :
-  assert property (@(posedge clk) disable iff (!rst_n) cmpl_q_push |-> cmpl_q_in_ready);
-  a_work_room :
-  assert property (@(posedge clk) disable iff (!rst_n) work_push |-> work_in_ready);
   a_no_op_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !s0_valid);
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd
-  ));
-  a_cq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cq_req_valid && !cq_req_ready |=> cq_req_valid && $stable(
-      cq_req
-  ));
-  a_rcq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rcq_req_valid && !rcq_req_ready |=> rcq_req_valid && $stable(
-      rcq_req
-  ));
-  a_fatal_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cq_req_valid && (cq_req.kind == CR_FATAL) |-> cq_req.status != ST_OK);
   // Only fetched send entries complete, and receive completions come in RQ order
   a_send_done_fetched :
   assert property (@(posedge clk) disable iff (!rst_n)

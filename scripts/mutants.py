@@ -122,7 +122,11 @@ def apply_row(row, root):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # the line may have moved: take the nearest line with the same text
+        found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if not found:
+            return False
+        index = min(found, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))

@@ -519,7 +519,8 @@ A CQ must be set up before a QP that names it is opened.
      - completions dropped on a full ring
    * - 0x460
      - HI_AXI_ERROR
-     - AXI error responses
+     - AXI transfers with an error response (a payload read counts once a
+       chunk)
    * - 0x464
      - HI_CMD_REFUSED
      - QP commands refused

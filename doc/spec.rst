@@ -173,7 +173,11 @@ the head, every write of the message has its response: the message has
 reached its completion point. Placement then requests its receive completion
 (``rcq_req``, status OK, LENGTH_ERROR, or DMA_ERROR if a write of the QP
 failed), advances the confirmed count, and offers RX_COMPLETE as an
-uncredited event (``credited`` clear). Markers are made in message order per
+uncredited event (``credited`` clear). The count sent to the peer (in
+RX_DATA and RX_COMPLETE) stops at the first message with a failed write and
+stays there until the QP is opened again, so the sender never completes that
+message OK. The sender then times out to RETRY_EXCEEDED while the receiver
+drains with DMA_ERROR. Markers are made in message order per
 QP, so completions are in RQ order. A write with an error response gives a
 DMA_ERROR completion request for its message, which starts the QP's drain in
 the host interface, and no later completion of that QP is OK.

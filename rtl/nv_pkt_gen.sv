@@ -304,6 +304,7 @@ module nv_pkt_gen
     cnt_inc[CNT_TX_RETX_PKTS]    = cnt_retx;
     cnt_inc[CNT_TX_ACK_PKTS]     = cnt_ack;
     cnt_inc[CNT_TX_RETX_DROPPED] = retx_dropped;
+    cnt_inc[CNT_HI_AXI_ERROR]    = dma_err_valid;
   end
 
 `ifndef SYNTHESIS

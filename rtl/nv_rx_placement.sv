@@ -148,6 +148,8 @@ module nv_rx_placement
   logic                        retire_valid;
   logic                        retire_epoch;
 
+  nv_cnt_vec_t state_cnt;
+
   nv_rx_placement_state #(
       .CFG(CFG)
   ) u_state (
@@ -178,8 +180,14 @@ module nv_rx_placement
       .init_qpn    (init_qpn),
       .retire_valid(retire_valid),
       .retire_epoch(retire_epoch),
-      .cnt_inc     (cnt_inc)
+      .cnt_inc     (state_cnt)
   );
+
+  // Write error responses count with the host interface's AXI errors
+  always_comb begin
+    cnt_inc                   = state_cnt;
+    cnt_inc[CNT_HI_AXI_ERROR] = b_valid && b_ready && (b.resp != AXI_OKAY);
+  end
 
   // WORK QUEUE
   logic     work_in_ready;

@@ -154,7 +154,33 @@ module nv_rx_placement_classify
   logic is_pkt;
 
   assign is_pkt   = (op.kind == PL_OP_PKT);
-  assign distance = op.psn - base.rcv_nxt;
+
+  // The distance to each possible base is taken at once, which keeps the subtraction
+  // off the path through the base select.
+  psn_t distance_fresh;
+  psn_t distance_s8;
+  psn_t distance_s9;
+  psn_t distance_ram;
+
+  assign distance_fresh = op.psn - fresh_psn;
+  assign distance_s8    = op.psn - s8_state.rcv_nxt;
+  assign distance_s9    = op.psn - s9_state.rcv_nxt;
+  assign distance_ram   = op.psn - ram_state.rcv_nxt;
+
+  always_comb begin
+    if (self_fresh) begin
+      distance = (op.kind == PL_OP_OPEN) ? '0 : op.psn;
+    end else if (|fresh) begin
+      distance = distance_fresh;
+    end else if (s8_hit) begin
+      distance = distance_s8;
+    end else if (s9_hit) begin
+      distance = distance_s9;
+    end else begin
+      distance = distance_ram;
+    end
+  end
+
   assign below    = distance[PSN_W-1];
   assign beyond   = !below && (distance[PSN_W-1:WIN_W] != '0);
   assign slot_ok  = ram_rqc.valid && (ram_rqc.rq_idx == op.msn);

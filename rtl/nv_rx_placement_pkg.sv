@@ -126,10 +126,11 @@ package nv_rx_placement_pkg;
     logic epoch;
   } pl_cpl_op_t;
 
-  // Confirmed count and write error flag of a QP
+  // Completion count, confirmed count and write error flag of a QP
   typedef struct packed {
     logic err;
-    msn_t conf;
+    msn_t conf;   // messages past their completion point
+    msn_t acked;  // count sent to the peer, held once a write has failed
   } pl_conf_t;
 
   // Receive completion request held for the host interface, with its fence epoch

@@ -370,7 +370,7 @@ module nv_rx_placement_state
     ev.qpn     = s8.op.qpn;
     ev.outcome = s8.outcome;
     ev.ack_now = ack_now;
-    ev.conf    = conf_rdata.conf;
+    ev.conf    = conf_rdata.acked;
     ev.rcv_nxt = win_rcv_nxt;
     ev.sack    = win_sack;
   end

@@ -255,6 +255,8 @@ module nv_rx_placement_track
     if (!c1_op.init) begin
       conf_wdata.err  = c1_conf.err || c1_op.set_err;
       conf_wdata.conf = c1_conf.conf + MSN_W'(c1_op.complete);
+      // A failed write must never be confirmed to the sender
+      conf_wdata.acked = conf_wdata.err ? c1_conf.acked : conf_wdata.conf;
     end
   end
 
@@ -308,7 +310,7 @@ module nv_rx_placement_track
 
   assign cpl_ev_valid  = c1_valid && c1_op.complete;
   assign cpl_ev_qpn    = c1_op.qpn;
-  assign cpl_ev_conf   = conf_wdata.conf;
+  assign cpl_ev_conf   = conf_wdata.acked;
 
   // CONFIRMED COUNT FOR RX_DATA
   // The copy returns the old word when C1 writes it in the cycle of the read.

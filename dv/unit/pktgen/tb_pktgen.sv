@@ -926,8 +926,13 @@ module tb_pktgen;
       seen_retx += cnt_inc[CNT_TX_RETX_PKTS];
       seen_ack += cnt_inc[CNT_TX_ACK_PKTS];
       seen_drop += cnt_inc[CNT_TX_RETX_DROPPED];
+      if (cnt_inc[CNT_HI_AXI_ERROR] != dma_err_valid) begin
+        $error("AXI error count differs from the DMA error report");
+        errors++;
+      end
       if ((cnt_inc & ~(nv_cnt_vec_t'(1) << CNT_TX_DATA_PKTS) & ~(nv_cnt_vec_t'(1) << CNT_TX_RETX_PKTS) &
-           ~(nv_cnt_vec_t'(1) << CNT_TX_ACK_PKTS) & ~(nv_cnt_vec_t'(1) << CNT_TX_RETX_DROPPED)) != '0) begin
+           ~(nv_cnt_vec_t'(1) << CNT_TX_ACK_PKTS) & ~(nv_cnt_vec_t'(1) << CNT_TX_RETX_DROPPED) &
+           ~(nv_cnt_vec_t'(1) << CNT_HI_AXI_ERROR)) != '0) begin
         $error("counter outside the generator's set");
         errors++;
       end

@@ -180,6 +180,7 @@ module tb_rx_placement;
   bit q_rel[NQ][256];  // q_rel[q][i]: PSN rcv_nxt + i received
   int q_cpl_msn[NQ];  // markers made
   int q_cpl_taken[NQ];  // completion requests taken
+  int q_ack_cap[NQ];  // confirmed count held at the first DMA_ERROR, -1 before
   int q_err_from[NQ];  // first burst of the session
   int q_next_post[NQ];
   int unsigned q_snd_nxt[NQ];  // next new PSN of the sender
@@ -400,6 +401,7 @@ module tb_rx_placement;
     q_rcv_nxt[q]     = psn;
     q_cpl_msn[q]     = 0;
     q_cpl_taken[q]   = 0;
+    q_ack_cap[q]     = -1;
     q_next_post[q]   = 0;
     q_err_from[q]    = bursts_made;
     q_last_cpl_ev[q] = 0;
@@ -686,7 +688,9 @@ module tb_rx_placement;
              e.ack_now
              ));
       if (e.session != q_last_conf_session[q]) q_last_conf[q] = 0;
-      if (int'(d.conf_msn) < e.conf_lo || int'(d.conf_msn) > e.conf_hi || int'(d.conf_msn) < q_last_conf[q])
+      // A failed write holds the count: below the window then, never past the failed message
+      if ((int'(d.conf_msn) < e.conf_lo && !q_error_seen(q)) || int'(d.conf_msn) > e.conf_hi
+          || int'(d.conf_msn) < q_last_conf[q] || (q_ack_cap[q] >= 0 && int'(d.conf_msn) > q_ack_cap[q]))
         fail($sformatf(
              "RX_DATA %0d: confirmed count %0d outside [%0d, %0d] or below %0d",
              e.seq,
@@ -704,11 +708,16 @@ module tb_rx_placement;
       c = rx_ev.ev.body.rx_complete;
       cpl_ev_seen++;
       if (rx_ev.credited) fail("RX_COMPLETE with credit");
+      // After a failed write, a late RX_COMPLETE repeats the held count
+      if (q < NQ && !q_open[q] && q_state[q] == QS_IDLE && q_ack_cap[q] >= 0
+          && int'(c.conf_msn) == q_ack_cap[q])
+        return;
       if (q >= NQ || !q_open[q] && q_state[q] == QS_IDLE) begin
         fail($sformatf("RX_COMPLETE for QP %0d", q));
         return;
       end
-      if (int'(c.conf_msn) <= q_last_cpl_ev[q] || int'(c.conf_msn) > q_cpl_msn[q])
+      if ((int'(c.conf_msn) <= q_last_cpl_ev[q] && !q_error_seen(q)) || int'(c.conf_msn) < q_last_cpl_ev[q]
+          || int'(c.conf_msn) > q_cpl_msn[q] || (q_ack_cap[q] >= 0 && int'(c.conf_msn) > q_ack_cap[q]))
         fail($sformatf(
              "RX_COMPLETE QP %0d count %0d, last %0d, markers %0d",
              q,
@@ -764,9 +773,21 @@ module tb_rx_placement;
            e.bytes,
            status.name()
            ));
+    if (status == ST_DMA_ERROR && q_ack_cap[q] < 0) q_ack_cap[q] = e.msn;
     cpls_taken++;
     q_cpl_taken[q]++;
   endtask
+
+  // Count the last RX_COMPLETE must reach
+  function automatic int acked_count(int q);
+    return (q_ack_cap[q] >= 0) ? q_ack_cap[q] : q_cpl_taken[q];
+  endfunction
+
+  // A write of the QP's session has failed
+  function automatic bit q_error_seen(int q);
+    foreach (q_err_bursts[q][i]) if (q_err_bursts[q][i] >= q_err_from[q]) return 1;
+    return 0;
+  endfunction
 
   // FENCE CHECK
   bit fence_wait = 0;
@@ -866,7 +887,7 @@ module tb_rx_placement;
         rcv_init.rcv_psn <= '0;
         q_state[q] = QS_CLOSING;
         init_now   = 1;
-      end else if (q_state[q] == QS_FENCED && q_queued[q] == 0 && q_last_cpl_ev[q] == q_cpl_taken[q]
+      end else if (q_state[q] == QS_FENCED && q_queued[q] == 0 && q_last_cpl_ev[q] == acked_count(q)
                    && !fence_wait) begin
         open_reqs.push_back('{q: q, mtu_log: chance(40) ? 8 : rnd(9, 12), kind: PLAN_MIXED,
                             messages: rnd(15, 40)});
@@ -990,9 +1011,14 @@ module tb_rx_placement;
       check_event();
       check_rcq();
       check_fence();
+      if (b_valid && b_ready && b.resp != AXI_OKAY && !cnt_inc[CNT_HI_AXI_ERROR])
+        fail("write error response not counted");
       for (int k = 0; k < NUM_CNT; k++) begin
         if (cnt_inc[k]) begin
           if (k >= CNT_PL_ACCEPTED && k <= CNT_PL_LENGTH_ERROR) count_cnt[k-CNT_PL_ACCEPTED]++;
+          else if (k == CNT_HI_AXI_ERROR) begin
+            if (!(b_valid && b_ready && b.resp != AXI_OKAY)) fail("AXI error counted without an error response");
+          end
           else fail($sformatf("counter %0d counted by placement", k));
         end
       end
@@ -1083,7 +1109,7 @@ module tb_rx_placement;
   function automatic bit drained();
     bit done = exp_data.size() == 0 && exp_cpl.size() == 0 && exp_burst.size() == 0 && b_pending.size() == 0
             && aw_pending.size() == 0 && pkt_q.size() == 0 && beat_q.size() == 0;
-    for (int q = 0; q < NQ; q++) if (q_last_cpl_ev[q] != q_cpl_taken[q] && q_open[q]) done = 0;
+    for (int q = 0; q < NQ; q++) if (q_last_cpl_ev[q] != acked_count(q) && q_open[q]) done = 0;
     return done;
   endfunction
 
@@ -1177,6 +1203,7 @@ module tb_rx_placement;
       q_last_conf_session[q] = 0;
       q_last_cpl_ev[q]       = 0;
       q_cpl_taken[q]         = 0;
+      q_ack_cap[q]           = -1;
       q_cpl_msn[q]           = 0;
       q_next_post[q]         = 0;
     end

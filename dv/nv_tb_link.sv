@@ -8,6 +8,21 @@ package nv_tb_link_pkg;
     bit              bad;
   } frame_t;
 
+  // FRAME FILTER
+  // A directed test's filter sees every frame before the random faults. It
+  // returns LINK_PASS, an extra delay in cycles, or one of the actions below.
+  localparam int LINK_PASS = 0;
+  localparam int LINK_DROP = -1;
+  localparam int LINK_HOLD = -2;
+  localparam int LINK_RELEASE = -3;    // pass, with every held frame right behind it
+
+  class nv_tb_link_filter;
+    virtual function int judge(int src, const ref byte unsigned bytes[$], input bit is_data, input bit is_ack,
+                               input int dest_qpn, input int psn);
+      return LINK_PASS;
+    endfunction
+  endclass
+
   // One direction of the link: faults, counts and capture
   class nv_tb_link_dir;
     int src;
@@ -25,6 +40,8 @@ package nv_tb_link_pkg;
     int pcap_fd = 0;
 
     frame_t flight[$];
+    frame_t held[$];
+    nv_tb_link_filter filter;
     bit seen_psn[int][int];
 
     longint unsigned frames;
@@ -163,6 +180,28 @@ package nv_tb_link_pkg;
       f.bad = 0;
       f.release_cycle = cycle + latency;
       current.delete();
+      if (filter != null) begin
+        int verdict = filter.judge(src, f.bytes, is_data, is_ack, dest_qpn, psn);
+        if (verdict == LINK_DROP) begin
+          dropped++;
+          if (is_data) lost++;
+          return;
+        end
+        if (verdict == LINK_HOLD) begin
+          held.push_back(f);
+          return;
+        end
+        if (verdict == LINK_RELEASE) begin
+          enqueue(f);
+          foreach (held[i]) begin
+            held[i].release_cycle = f.release_cycle;
+            enqueue(held[i]);
+          end
+          held.delete();
+          return;
+        end
+        if (verdict > 0) f.release_cycle += verdict;
+      end
       faults_apply = is_data || !fault_data_only;
       if (faults_apply && chance(drop_ppm)) begin
         dropped++;

@@ -467,7 +467,7 @@ package nv_tb_tests_pkg;
       wait_idle("single");
     endtask
 
-    task run_test();
+    virtual task run_test();
       case (test_name)
         "one_message":         test_one_message();
         "msgs_in_flight":      test_msgs_in_flight();
@@ -489,7 +489,7 @@ package nv_tb_tests_pkg;
     endtask
 
     // END OF TEST CHECKS
-    task check_engine(input int e, input int unsigned counters[NUM_COUNTERS]);
+    virtual task check_engine(input int e, input int unsigned counters[NUM_COUNTERS]);
       longint unsigned unique_sent;
       longint unsigned retransmitted;
       longint unsigned bad_frames;

@@ -197,6 +197,21 @@ module tb_top;
       .rdata          (axil_rdata[e]),
       .rresp          (axil_rresp[e])
     );
+
+    nv_tb_port_monitor #(
+      .ENGINE (e)
+    ) u_monitor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rx_tvalid (rx_tvalid[e]),
+      .rx_tready (rx_tready[e]),
+      .rx_tdata  (rx_tdata[e]),
+      .rx_tkeep  (rx_tkeep[e]),
+      .rx_tlast  (rx_tlast[e]),
+      .arvalid   (axi_arvalid[e]),
+      .arready   (axi_arready[e]),
+      .arid      (axi_arid[e])
+    );
   end
 
   nv_tb_link u_link (
@@ -259,7 +274,7 @@ module tb_top;
 
   initial begin
     automatic int reset_cycles = 4 + $urandom % 37;
-    automatic nv_tb_tests tests;
+    automatic nv_tb_directed_pkg::nv_tb_directed tests;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     $display("test %s, reset for %0d cycles", test_name, reset_cycles);

@@ -4,5 +4,6 @@ dv/nv_tb_axil.sv
 dv/nv_tb_host.sv
 dv/nv_tb_link.sv
 dv/nv_tb_tests.sv
+dv/nv_tb_directed.sv
 dv/nv_tb_axi_mem.sv
 dv/tb_top.sv

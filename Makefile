@@ -9,9 +9,12 @@ export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
 SLANG := slang --quiet
 
-.PHONY: all lint test test-unit test-top elab model formal mutants mutants-draw regs clean
+.PHONY: all ci lint test test-unit test-top elab synth model formal mutants regs coverage clean
 
 all: lint test elab
+
+# CI: everything that runs on each landing
+ci: lint elab test formal mutants
 
 # LINT
 lint:
@@ -37,18 +40,30 @@ elab:
 	$(call ELAB_RUN,$(TOP),$(RTL_F))
 	$(call ELAB_RUN,nv_toe_layout,$(LAYOUT_F))
 
+# SYNTHESIS (outside CI)
+synth:
+	$(SYNTH_RUN)
+
 # PROTOCOL MODELS (outside CI)
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
 # FORMAL
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal FORMAL_BUILD=$(abspath $(BUILD))/formal
 
 # MUTANTS
 mutants:
 	python3 scripts/mutants.py run --table dv/mutants.tsv --tests dv/mutant_tests.list \
 	  --enabled dv/mutant_units.list --waivers dv/mutant_waivers.list --build $(BUILD)/mutants
+
+# COVERAGE (outside CI)
+# The top-level testbench joins with COVERAGE_TOP=1 because its build takes longer than the units.
+COVERAGE_TOP_ARGS := --top-list dv/tests.list --top tb_top --top-files $(RTL_F) dv/top.f
+
+coverage:
+	python3 scripts/coverage.py --build $(BUILD)/coverage --unit-list dv/unit/units.list \
+	  --rtl-list $(RTL_F) --waivers dv/coverage_waivers.txt $(if $(COVERAGE_TOP),$(COVERAGE_TOP_ARGS))
 
 # REGISTER TABLE
 regs:

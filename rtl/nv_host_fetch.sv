@@ -340,7 +340,8 @@ module nv_host_fetch
         bst_drop <= !rd_ready || bst_hold;
       end
 
-      if (raise) begin
+      // An error on the last entry of a burst must not mark the burst loaded with it
+      if (raise && !load) begin
         bst_failed <= 1'b1;
       end
 

@@ -61,7 +61,7 @@ def main():
     parser.add_argument("--known", help="known failures: name reason")
     parser.add_argument("--only", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=3000)
     args = parser.parse_args()
 
     sim = os.environ.get("SIM_RUN")

@@ -14,3 +14,6 @@ SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 # Elaboration check: refuses latches, combinational loops, undriven and multiply driven nets
 ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
 SIM_COMPILE_ONLY_OPT := --lint-only
+
+# Synthesis of the full-size design at the slow corner, RAMs as macros
+SYNTH_RUN = $(MAKE) --no-print-directory -f tools/synth.mk SYNTH_DIR=$(BUILD)/synth synth

@@ -1,0 +1,348 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL with Verilator over the unit and top-level testbenches."""
+import argparse
+import concurrent.futures as cf
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--build-jobs", "2", "-j", "2",
+]
+PASS_LINE = re.compile(r"^\s*PASS\b", re.M)
+
+
+def read_list(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append(shlex.split(line))
+    return rows
+
+
+def files_of(filelists):
+    names = []
+    for filelist in filelists:
+        for words in read_list(filelist):
+            names += [word for word in words if word.endswith((".sv", ".v", ".svh"))]
+    return names
+
+
+def reads_seed(sources):
+    for name in sources:
+        if name.startswith("dv/") and os.path.exists(name):
+            with open(name) as handle:
+                if '$value$plusargs("seed=' in handle.read():
+                    return True
+    return False
+
+
+# BUILD AND RUN
+def build(job, build_dir):
+    top, filelists = job
+    key = top + "".join("_" + os.path.dirname(f).replace("/", "_") for f in filelists)
+    obj = os.path.join(build_dir, "obj", key)
+    log = os.path.join(build_dir, "logs", "build_" + key + ".log")
+    command = ["verilator"] + VERILATOR_FLAGS + ["--Mdir", obj, "--top-module", top]
+    for filelist in filelists:
+        command += ["-f", filelist]
+    start = time.time()
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
+        handle.flush()
+        code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+    binary = os.path.join(obj, "V" + top)
+    ok = code == 0 and os.path.exists(binary)
+    return job, ok, binary, time.time() - start, log
+
+
+def run(test, binary, build_dir, timeout):
+    name, seed, plusargs, seed_plusarg = test
+    dat = os.path.join(build_dir, "dat", name + ".dat")
+    log = os.path.join(build_dir, "logs", "run_" + name + ".log")
+    if os.path.exists(dat):
+        os.remove(dat)
+    command = [binary, "+verilator+seed+%d" % seed, "+verilator+coverage+file+" + dat]
+    if seed_plusarg:
+        command.append("+seed=%d" % seed)
+    command += plusargs
+    start = time.time()
+    try:
+        proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=timeout)
+        output, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as err:
+        output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+        output += "\nwall-clock timeout after %d s\n" % timeout
+        code = -1
+    with open(log, "w") as handle:
+        handle.write(" ".join(shlex.quote(c) for c in command) + "\n" + output)
+    if code != 0 or not PASS_LINE.search(output):
+        problem = "run failed (exit %d)" % code
+    elif not os.path.exists(dat):
+        problem = "no coverage file written"
+    else:
+        problem = None
+    return name, problem, dat, time.time() - start, log
+
+
+# COVERAGE DATA
+def read_points(path):
+    """Points of a coverage file summed over instances: {(file, line, column, kind, arm): (lines, count)}."""
+    points = {}
+    with open(path) as handle:
+        for text in handle:
+            if not text.startswith("C '"):
+                continue
+            key, count = text[3:].rsplit("' ", 1)
+            fields = dict(part.split("\x02", 1) for part in key.split("\x01")[1:])
+            kind = fields.get("t")
+            if kind not in ("line", "branch"):
+                sys.exit("coverage: unexpected point type in %s: %s" % (path, text.strip()))
+            spans = set()
+            for span in filter(None, fields.get("S", "").split(",")):
+                low, _, high = span.partition("-")
+                spans.update(range(int(low), int(high or low) + 1))
+            ident = (os.path.normpath(fields["f"]), int(fields["l"]), fields.get("n"), kind, fields.get("o"))
+            old = points.get(ident, (spans, 0))
+            points[ident] = (old[0] | spans, old[1] + int(count))
+    return points
+
+
+def measure(points):
+    """Lines and branch arms by file: {file: ({line: hit}, {(line, column, kind, arm, spans): hit})}.
+
+    Lines are the source lines that Verilator lists under its line and branch points, and a line
+    counts as hit when a point that lists it was hit. Branch arms are the if, else and
+    conditional arms that Verilator counts as branches, implicit else arms included, and the case
+    items that it counts among its line points.
+    """
+    data = {}
+    for (name, line, column, kind, arm), (spans, count) in points.items():
+        lines, branches = data.setdefault(name, ({}, {}))
+        if kind == "branch" or arm == "case":
+            branches[(line, column, kind, arm, frozenset(spans | {line}))] = count > 0
+        # A conditional operator spans its own line, which runs whichever arm is taken
+        if arm.startswith("cond_"):
+            continue
+        if kind == "branch":
+            spans = spans | {line}
+        for number in spans:
+            lines[number] = lines.get(number, False) or count > 0
+    return data
+
+
+def function_lines(source, name):
+    """Lines of the named function, from its header to endfunction."""
+    lines = set()
+    inside = False
+    for index, text in enumerate(source):
+        if re.search(r"\bfunction\b.*\b%s\s*\(" % re.escape(name), text):
+            inside = True
+        if inside:
+            lines.add(index + 1)
+            if re.search(r"\bendfunction\b", text):
+                inside = False
+    return lines
+
+
+def read_waivers(path):
+    waivers = []
+    for number, words in enumerate(read_list(path) if os.path.exists(path) else [], 1):
+        if len(words) < 4:
+            sys.exit("coverage: waiver %d of %s needs file, kind, match and a reason" % (number, path))
+        name, kind, match, reason = words[0], words[1], words[2], " ".join(words[3:])
+        if kind not in ("line", "branch", "both"):
+            sys.exit("coverage: waiver %d of %s has kind %s, not line, branch or both" % (number, path, kind))
+        with open(name) as handle:
+            source = handle.read().split("\n")
+        if match.startswith("function:"):
+            lines = function_lines(source, match.split(":", 1)[1])
+        else:
+            lines = {index + 1 for index, text in enumerate(source) if match in text}
+        if not lines:
+            sys.exit("coverage: waiver %d of %s matches no line of %s" % (number, path, name))
+        waivers.append({"file": name, "kind": kind, "lines": lines, "reason": reason, "used": 0, "hit": 0})
+    return waivers
+
+
+def apply_waivers(data, waivers):
+    waived = {}
+    for waiver in waivers:
+        if waiver["file"] not in data:
+            continue
+        lines, branches = data[waiver["file"]]
+        count = waived.setdefault(waiver["file"], [0, 0])
+        for number in sorted(waiver["lines"]):
+            if waiver["kind"] in ("line", "both") and number in lines:
+                waiver["hit"] += lines.pop(number)
+                count[0] += 1
+                waiver["used"] += 1
+            if waiver["kind"] in ("branch", "both"):
+                for key in [key for key in branches if number in key[4]]:
+                    waiver["hit"] += branches.pop(key)
+                    count[1] += 1
+                    waiver["used"] += 1
+    return waived
+
+
+def totals(data, keep):
+    line_hit = line_all = branch_hit = branch_all = 0
+    for name, (lines, branches) in data.items():
+        if keep(name):
+            line_all += len(lines)
+            line_hit += sum(1 for count in lines.values() if count)
+            branch_all += len(branches)
+            branch_hit += sum(1 for count in branches.values() if count)
+    return line_hit, line_all, branch_hit, branch_all
+
+
+def percent(hit, count):
+    return 100.0 * hit / count if count else 100.0
+
+
+def is_rtl(name):
+    return name.startswith("rtl/")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--unit-list", required=True, help="name top filelist seed [plusargs]")
+    parser.add_argument("--top-list", help="top-level list: name seed [plusargs]")
+    parser.add_argument("--top", default="tb_top")
+    parser.add_argument("--top-files", nargs="*", default=[])
+    parser.add_argument("--rtl-list", required=True, help="file list of the full RTL")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--builds", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--timeout", type=int, default=3600)
+    args = parser.parse_args()
+
+    for sub in ("obj", "logs", "dat"):
+        os.makedirs(os.path.join(args.build, sub), exist_ok=True)
+
+    # Tests by build
+    tests = {}
+    for words in read_list(args.unit_list):
+        name, top, filelist, seed = words[:4]
+        tests.setdefault((top, (filelist,)), []).append((name, int(seed), words[4:]))
+    if args.top_list:
+        pcap_dir = os.path.join(args.build, "pcap")
+        os.makedirs(pcap_dir, exist_ok=True)
+        for words in read_list(args.top_list):
+            name, seed = words[:2]
+            plusargs = ["+TEST=" + name]
+            for word in words[2:]:
+                # Keep packet captures of this run inside the coverage build
+                if word.startswith("+PCAP="):
+                    word = "+PCAP=" + os.path.join(pcap_dir, name)
+                plusargs.append(word)
+            tests.setdefault((args.top, tuple(args.top_files)), []).append(
+                ("top_%s_s%s" % (name, seed), int(seed), plusargs))
+
+    failures = []
+    dats = {}
+    built = []
+    start = time.time()
+    with cf.ThreadPoolExecutor(max_workers=args.builds) as builders, \
+            cf.ThreadPoolExecutor(max_workers=args.jobs) as runners:
+        runs = []
+        for future in cf.as_completed([builders.submit(build, job, args.build) for job in tests]):
+            job, ok, binary, seconds, log = future.result()
+            print("build %-40s %7.1f s  %s" % (job[0] + " " + " ".join(job[1]), seconds,
+                                               "ok" if ok else "FAIL"), flush=True)
+            if not ok:
+                failures.append("build of %s failed, log %s" % (job[0], log))
+                continue
+            built.append(job)
+            seed_plusarg = reads_seed(files_of(job[1]))
+            for name, seed, plusargs in tests[job]:
+                runs.append(runners.submit(run, (name, seed, plusargs, seed_plusarg), binary,
+                                           args.build, args.timeout))
+        for future in cf.as_completed(runs):
+            name, problem, dat, seconds, log = future.result()
+            print("run   %-40s %7.1f s  %s" % (name, seconds, problem or "pass"), flush=True)
+            if problem:
+                failures.append("%s: %s, log %s" % (name, problem, log))
+            else:
+                dats[name] = dat
+    print("builds and runs took %.0f s" % (time.time() - start))
+
+    # Per test
+    print("\n%-28s %16s %16s" % ("test (rtl/ only)", "lines", "branches"))
+    for name in sorted(dats):
+        single = measure(read_points(dats[name]))
+        apply_waivers(single, read_waivers(args.waivers))
+        line_hit, line_all, branch_hit, branch_all = totals(single, is_rtl)
+        print("%-28s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d" % (
+            name, percent(line_hit, line_all), line_hit, line_all,
+            percent(branch_hit, branch_all), branch_hit, branch_all))
+
+    # Merge
+    merged = os.path.join(args.build, "merged.dat")
+    if dats:
+        subprocess.run(["verilator_coverage", "--write", merged] + [dats[n] for n in sorted(dats)],
+                       check=True, stdout=subprocess.DEVNULL)
+        data = measure(read_points(merged))
+    else:
+        data = {}
+    waivers = read_waivers(args.waivers)
+    waived = apply_waivers(data, waivers)
+    for waiver in waivers:
+        if not waiver["used"] and waiver["file"] in data:
+            failures.append("waiver on %s matches no coverage point" % waiver["file"])
+        if waiver["hit"]:
+            failures.append("waiver on %s covers %d points that were hit" % (waiver["file"], waiver["hit"]))
+
+    # Per file
+    compiled = set(files_of([filelist for job in built for filelist in job[1]]))
+    rtl_files = [name for name in files_of([args.rtl_list]) if is_rtl(name)]
+    print("\n%-36s %16s %16s %8s" % ("file", "lines", "branches", "waived"))
+    for name in sorted(set(rtl_files) | {n for n in data if is_rtl(n)}):
+        if name not in data:
+            if name in compiled:
+                print("%-36s %16s %16s" % (name, "no points", "no points"))
+            else:
+                print("%-36s %16s" % (name, "NOT MEASURED"))
+                failures.append("%s was not simulated by any test" % name)
+            continue
+        line_hit, line_all, branch_hit, branch_all = totals(data, lambda n: n == name)
+        flag = "" if min(percent(line_hit, line_all), percent(branch_hit, branch_all)) >= args.minimum else "  <"
+        print("%-36s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d %3d %3d%s" % (
+            name, percent(line_hit, line_all), line_hit, line_all,
+            percent(branch_hit, branch_all), branch_hit, branch_all,
+            *waived.get(name, [0, 0]), flag))
+    line_hit, line_all, branch_hit, branch_all = totals(data, is_rtl)
+    print("%-36s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d" % (
+        "total", percent(line_hit, line_all), line_hit, line_all,
+        percent(branch_hit, branch_all), branch_hit, branch_all))
+    missed = os.path.join(args.build, "uncovered.txt")
+    with open(missed, "w") as handle:
+        for name in sorted(n for n in data if is_rtl(n)):
+            lines, branches = data[name]
+            for number in sorted(n for n, hit in lines.items() if not hit):
+                handle.write("%s:%d line\n" % (name, number))
+            for line, _, _, arm, _ in sorted(k for k, hit in branches.items() if not hit):
+                handle.write("%s:%d branch %s\n" % (name, line, arm))
+    print("uncovered lines and arms: %s" % missed)
+
+    if not line_all or percent(line_hit, line_all) < args.minimum:
+        failures.append("line coverage below %.0f%%" % args.minimum)
+    if not branch_all or percent(branch_hit, branch_all) < args.minimum:
+        failures.append("branch coverage below %.0f%%" % args.minimum)
+    for failure in failures:
+        print("FAIL: " + failure)
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -100,35 +100,43 @@ module nv_pkt_gen_locate
     end
   end
 
-  // Tree of four levels: the valid lane with the nearest start at or below the PSN
+  // The valid lane with the nearest start at or below the PSN, lowest lane on a tie, and
+  // lane 0 when none is valid. Every lane is compared with every other at once, which
+  // keeps four compare-and-select levels in a row off the path to T4.
   logic               t3_found;
+  logic  [ LANES-1:0] t3_win;
   logic  [LANE_W-1:0] t3_slot;
   diff_t              t3_best;
   msn_t               t3_best_msn;
 
+  assign t3_found = |t3_cand;
+
   always_comb begin
-    logic [LANES-1:0] level_cand;
-    diff_t [LANES-1:0] level_diff;
-    logic [LANES-1:0][LANE_W-1:0] level_slot;
-    level_cand = t3_cand;
-    level_diff = t3_diff;
     for (int lane = 0; lane < LANES; lane++) begin
-      level_slot[lane] = LANE_W'(lane);
-    end
-    for (int width = LANES / 2; width >= 1; width = width / 2) begin
-      for (int pair = 0; pair < width; pair++) begin
-        logic take_right;
-        take_right = level_cand[2*pair+1] &&
-            (!level_cand[2*pair] || (level_diff[2*pair+1] < level_diff[2*pair]));
-        level_cand[pair] = level_cand[2*pair] || level_cand[2*pair+1];
-        level_diff[pair] = take_right ? level_diff[2*pair+1] : level_diff[2*pair];
-        level_slot[pair] = take_right ? level_slot[2*pair+1] : level_slot[2*pair];
+      t3_win[lane] = t3_cand[lane];
+      for (int other = 0; other < LANES; other++) begin
+        if ((other < lane) && t3_cand[other] && (t3_diff[other] <= t3_diff[lane])) begin
+          t3_win[lane] = 1'b0;
+        end
+        if ((other > lane) && t3_cand[other] && (t3_diff[other] < t3_diff[lane])) begin
+          t3_win[lane] = 1'b0;
+        end
       end
     end
-    t3_found    = level_cand[0];
-    t3_slot     = level_slot[0];
-    t3_best     = level_diff[0];
-    t3_best_msn = t3_msn[level_slot[0]];
+    t3_win[0] = t3_win[0] || !t3_found;
+  end
+
+  always_comb begin
+    t3_slot     = '0;
+    t3_best     = '0;
+    t3_best_msn = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (t3_win[lane]) begin
+        t3_slot     = t3_slot | LANE_W'(lane);
+        t3_best     = t3_best | t3_diff[lane];
+        t3_best_msn = t3_best_msn | t3_msn[lane];
+      end
+    end
   end
 
   // T4 SQ READ
@@ -275,6 +283,8 @@ module nv_pkt_gen_locate
   end
 
 `ifndef SYNTHESIS
+  a_one_winner :
+  assert property (@(posedge clk) disable iff (!rst_n) t3_valid |-> $onehot(t3_win));
   a_sq_fill_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     sq_fill_valid |-> (32'(sq_fill.qpn) < CFG.num_qp));

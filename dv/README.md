@@ -1,0 +1,67 @@
+# Top-level testbench
+
+The testbench joins two engines, A and B, through a link model. Each engine has its own host memory (an AXI4 slave) and its own host, which drives the register port. Every operation the tests issue also goes to one transaction-level model, which predicts the completions of every queue, the bytes of every receive buffer and the headers of every frame, and checks them as they appear. Expected values come only from the interface and specification documents, never from the design.
+
+The host, the link bookkeeping and the tests are classes. The modules only move signals: `nv_tb_axil` serves register requests queued by the host, `nv_tb_axi_mem` serves the engine's bursts from a sparse store, and `nv_tb_link_path` carries frames. Classes wait on `nv_tb_pkg::tick`, raised at every rising clock edge. We keep timed code out of module tasks because Verilator inlines those into one coroutine, which made a 40 MB C++ file.
+
+| File | Contents |
+| --- | --- |
+| `nv_tb_pkg.sv` | register map, sparse memory store with write regions, completion decode |
+| `nv_tb_model.sv` | reference model: completions, receive buffers, wire check of every frame |
+| `nv_tb_axil.sv` | AXI4-Lite master: `reg_write`, `reg_read` with response check |
+| `nv_tb_host.sv` | host operations `qp_open`, `post_send`, `post_recv`, `poll_cq`, `qp_error`, `qp_reset`, `cq_setup` |
+| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, and a filter hook with which a test drops, delays or holds chosen frames |
+| `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
+| `nv_tb_tests.sv` | the tests and the end-of-test checks |
+| `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, their link filters, and a monitor of each engine's RX stream and read addresses |
+| `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
+| `check_pcap.py` | framing check of a capture with scapy |
+| `top.f`, `tests.list` | file list and test list (`<name> <seed> [plusargs]`) |
+
+## Running
+
+`make test-top` runs `tests.list` in the simulator, with the tests of `known_failures.list` reported but not failing the target. One test by hand is the simulator's run of `rtl/nv_toe.f` and `dv/top.f` with top `tb_top`, a seed and `+TEST=<name>`.
+
+A test ends with `PASS <test>`, or with one `$error` that gives the count and the first error. Every error is printed as it is found. `check_pcap.py` needs scapy (`pip install scapy`); a test with `+PCAP` fails when the check cannot run.
+
+## Checks
+
+- Completions: every field of every entry, in work-entry order per queue, exactly once. Entries that never complete and completions that arrive during the quiet time at the end are errors. Each ring's `CQ_STAT` must show no overrun and the producer index the host consumed.
+- Receive buffers: compared when the receive completion is polled, and again when the matching send completion is polled (the send completes only after the data is in the peer's memory). Memory applies a write when its response leaves, so a completion written before its data's response shows as missing data.
+- Writes: every written byte must fall in a completion ring or in a posted receive buffer whose completion has not been polled yet.
+- Send buffers are overwritten once their OK completion is polled (messages up to 1 MB), so a late read would deliver wrong data.
+- Wire: every frame's Ethernet, IPv4 and UDP fields, checksum, ports, destination QPN, PSN, opcode, offset, payload length and payload bytes (while the send is pending).
+- AXI: burst size, type, alignment, length and 4 KB rule, ID map, WLAST, full middle strobes, RREADY and BREADY high when data is offered.
+- Streams: TKEEP rules on TX, `rx_tready` never low once it has risen.
+- Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made.
+
+## Plusargs
+
+| Plusarg | Default | Meaning |
+| --- | --- | --- |
+| `+TEST=` | `one_message` | test name |
+| `+MAX_CYCLES=` | 300,000 | watchdog in cycles |
+| `+TIMER_DIV=`, `+TIMEOUT_BASE=`, `+RETRY_LIMIT=` | 64, 128, 7 | engine timer settings |
+| `+ACK_COALESCE=`, `+DUP_THRESH=` | 4, 3 | engine settings |
+| `+SETTLE_CYCLES=` | 500 | wait between posting receives and sends |
+| `+QUIET_CYCLES=` | 3,000 | watch for extra completions at the end |
+| `+AXI_RD_LAT_MIN=`, `+AXI_RD_LAT_MAX=`, `+AXI_WR_LAT_MIN=`, `+AXI_WR_LAT_MAX=` | 4, 40, 2, 24 | memory latency in cycles |
+| `+AXI_READY_PCT=`, `+AXI_VALID_PCT=` | 100 | AW/W/AR ready and R/B valid chance per cycle |
+| `+AXI_OOO=`, `+AXI_INTERLEAVE=` | 1, 0 | out-of-order returns across IDs, beat interleaving |
+| `+AXI0_ERR_LO=`, `+AXI0_ERR_HI=` (hex), `+AXI0_ERR_RD_NTH=`, `+AXI0_ERR_WR_NTH=` | off | SLVERR injection on engine A (`AXI1_` for B) |
+| `+LINK_DROP_PPM=`, `+LINK_DUP_PPM=`, `+LINK_REORDER_PPM=`, `+LINK_BAD_PPM=` | 0 | link faults per million frames |
+| `+LINK_REORDER_DEPTH=`, `+LINK_LATENCY=` | 4, 16 | reorder span, link delay in cycles |
+| `+LINK_TX_READY_PCT=`, `+LINK_BUBBLE_PCT=` | 100, 0 | TX backpressure, gaps inside RX frames |
+| `+AXIL_DELAY_PCT=` | 0 | idle cycles before register valids and readies |
+| `+PCAP=` | off | capture prefix, writes `_a2b.pcap` and `_b2a.pcap` and checks them |
+| `+VERBOSE=1` | 0 | print every completion |
+
+## Model choices
+
+Where the documents leave a choice open, the model takes the one below.
+
+- A message longer than its receive buffer completes LENGTH_ERROR with the message length as byte count. Its packets that fit the buffer whole are written, and the others are not (the packet rule of receive placement). The sender completes OK.
+- A send completion carries the posted length whatever its status, also FLUSHED and error completions. The byte count of a FLUSHED or DMA_ERROR receive completion is not checked.
+- During a drain a queue may still complete entries normally, and from its first drain completion on only the drain pattern is accepted: the error status once for the oldest send, then FLUSHED.
+- Read data of different IDs is not interleaved beat by beat unless `+AXI_INTERLEAVE=1`. AXI4 allows it, but the interface document does not say whether the engine takes it.
+- The backpressure test leaves gaps inside received frames (`+LINK_BUBBLE_PCT`). AXI4-Stream allows them and the interface document does not exclude them.

@@ -25,7 +25,7 @@ the README.
      - The host interface runs qp_open: work-queue state, header template
        and placement's receive state first, then QP_CMD open. The QP turns
        ready for frames when the pipeline reports the open done.
-     - ``nonzero_psn``, ``reopen``
+     - ``psn_reopen``, ``reset_under_traffic``
    * - 2
      - Full window, PSN 5 lost, 6 to 255 arrive. The resent 5 moves rcv_nxt
        to 256 in order and not last, so no ACK goes out and the sender
@@ -33,7 +33,7 @@ the README.
      - target miss
      - ACK at once when rcv_nxt moves by more than one, while the bitmap is
        not empty, on the last packet of a message and on RX_COMPLETE.
-     - ``single_loss_full_window``, ``loss_1pct``
+     - ``single_loss_full_window``, ``loss``
    * - 3
      - Finding a hole's SQ slot needs all 16 start PSNs of a QP. With one
        slot a word that is 16 reads and about 42 cycles of retransmit
@@ -71,7 +71,7 @@ the README.
      - Error and reset drain: frames dropped, placement closed, generator
        flushed, a fence on writes and reads issued before, then the
        completions in order. qp_open is refused until then.
-     - ``retry_limit``, ``reset_under_traffic``, ``reopen``
+     - ``retry_exceeded``, ``reset_under_traffic``, ``psn_reopen``
    * - 8
      - A zero-length post takes zero PSNs and shares its start with the next
        message. Three 2 GB messages at a 256-byte MTU wrap the PSN space.
@@ -93,7 +93,7 @@ the README.
      - target miss
      - Per-QP tx_next and tx_limit in the generator with a ready ring; only
        resends and ACKs are queued.
-     - ``loss_1pct``, ``retx_response_backlog``
+     - ``loss``, ``retx_response_backlog``
    * - 11
      - A one-beat SACK right behind a 4 KB data frame waits 34 beats in a
        store-and-forward parser, about 61 cycles of retransmit response.
@@ -106,14 +106,14 @@ the README.
        with 32 reads, about 86 Gb/s at 1 µs.
      - target miss
      - Reads of up to 4 KB a message chunk into a ring of 128-byte lines.
-     - ``tx_rate_mtu256``
+     - packet generator unit test (MTU 256 at 1 µs read latency)
    * - 13
      - A lost resend causes two timeouts and a go-back over the whole
        window, resending up to 191 delivered packets.
      - target miss
      - A timeout resends snd_una alone; go-back after two timeouts without
        progress covers at most 64 PSNs and skips those marked.
-     - ``lost_retx``, ``loss_1pct``
+     - ``lost_retx``, ``loss``
    * - 14
      - RX_DATA needs more bits than the event union held.
      - minor
@@ -126,7 +126,7 @@ the README.
      - minor
      - Measured with the buffer kept loaded by network and host events for
        64 or more QPs after warm-up.
-     - scheduler throughput test of the unit list
+     - ``scheduler``, ``dispatch_loop`` unit tests
    * - 16
      - Under a deep transmit backlog the first packet can still be queued
        when the timer fires, which counts a retry.
@@ -161,7 +161,7 @@ the README.
      - data corruption
      - QP_CMD open loads tx_next and invalidates all 16 lanes (GI_OPEN)
        before any SEND_WQE of the new session.
-     - ``reopen``
+     - ``psn_reopen``, ``reset_under_traffic``
    * - 20
      - One expected message number per resend instruction drops a valid
        resend of a second message's PSN, and a go-back past the last posted
@@ -169,14 +169,14 @@ the README.
      - target miss, wrong data
      - Resends are issued only in [snd_una copy, tx_next) with a slot
        lookup for each PSN.
-     - ``queued_retx_refill``, pktgen unit test
+     - ``queued_retx_refill``, packet generator unit test
    * - 21
      - Go-back entries take thousands of cycles to send; a few of them fill
        the instruction FIFO and stop dispatch for every QP.
      - target miss
      - Pending resends are a per-QP base and mask in the generator, merged
        on update and served round robin, so dispatch never waits on them.
-     - ``peer_down`` (open)
+     - ``peer_down``; staging is not yet sized for host latency (known issue)
    * - 22
      - A loss burst longer than the SACK map recovers one packet per
        timeout, because each timeout makes progress and go-back never
@@ -185,7 +185,7 @@ the README.
      - Burst recovery: a timeout records tx_next; until snd_una passes it,
        each advancing ACK resends every missing PSN below it once a round,
        without the duplicate threshold.
-     - ``loss_burst``
+     - ``loss_burst`` (100 lost packets cost 38 timeouts, a known issue)
    * - 23
      - The plan's two-beat header window assumes a transport header beyond
        byte 128, but the longest header set ends at byte 114, so every

@@ -57,7 +57,7 @@ module nv_host_drain
   logic [$clog2(CFG.num_qp+2)-1:0] q_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  nv_host_ram_fifo #(
+  nv_ram_fifo #(
       .T    (qpn_t),
       .DEPTH(CFG.num_qp)
   ) u_queue (

@@ -159,7 +159,7 @@ module nv_host_fetch
           beats: burst.beats
       };
 
-  nv_host_ram_fifo #(
+  nv_ram_fifo #(
       .T    (meta_t),
       .DEPTH(FETCH_BURSTS)
   ) u_meta (

@@ -128,7 +128,7 @@ module nv_host_qp_arb
   logic [$clog2(CFG.num_qp+2)-1:0] work_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  nv_host_ram_fifo #(
+  nv_ram_fifo #(
       .T    (qpn_t),
       .DEPTH(CFG.num_qp)
   ) u_work_list (

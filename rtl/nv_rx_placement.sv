@@ -195,7 +195,7 @@ module nv_rx_placement
   logic     work_ready;
   pl_work_t work;
 
-  nv_rx_placement_rfifo #(
+  nv_ram_fifo #(
       .T    (pl_work_t),
       .DEPTH(WORK_DEPTH)
   ) u_work_fifo (

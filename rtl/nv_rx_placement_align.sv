@@ -263,7 +263,7 @@ module nv_rx_placement_align
   // WRITE DATA QUEUE
   assign in_flight = 3'(a1_valid) + 3'(a2_valid) + 3'(a3_valid);
 
-  nv_rx_placement_rfifo #(
+  nv_ram_fifo #(
       .T    (axi_w_t),
       .DEPTH(W_DEPTH)
   ) u_w_fifo (

@@ -48,7 +48,7 @@ module nv_rx_placement_event
   pl_rx_data_t data_head;
   logic        data_in_ready;
 
-  nv_rx_placement_rfifo #(
+  nv_ram_fifo #(
       .T    (pl_rx_data_t),
       .DEPTH(EV_DEPTH)
   ) u_data_fifo (

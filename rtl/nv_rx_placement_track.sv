@@ -77,7 +77,7 @@ module nv_rx_placement_track
   logic                     resp_in_ready;
   logic      [TRACK_CW-1:0] track_count;
 
-  nv_rx_placement_rfifo #(
+  nv_ram_fifo #(
       .T    (pl_track_t),
       .DEPTH(TRACK_DEPTH)
   ) u_track_fifo (
@@ -96,7 +96,7 @@ module nv_rx_placement_track
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Never fuller than the tracking FIFO.
-  nv_rx_placement_rfifo #(
+  nv_ram_fifo #(
       .T    (logic),
       .DEPTH(TRACK_DEPTH)
   ) u_resp_fifo (

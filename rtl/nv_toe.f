@@ -23,7 +23,7 @@ rtl/nv_host_if.sv
 rtl/nv_host_jobs.sv
 rtl/nv_host_qp_arb.sv
 rtl/nv_host_qp.sv
-rtl/nv_host_ram_fifo.sv
+rtl/nv_ram_fifo.sv
 rtl/nv_pipeline.sv
 rtl/nv_pipeline_s2.sv
 rtl/nv_pipeline_s3.sv
@@ -43,7 +43,6 @@ rtl/nv_rx_placement_align.sv
 rtl/nv_rx_placement_classify.sv
 rtl/nv_rx_placement_event.sv
 rtl/nv_rx_placement_front.sv
-rtl/nv_rx_placement_rfifo.sv
 rtl/nv_rx_placement_state.sv
 rtl/nv_rx_placement_track.sv
 rtl/nv_rx_placement_window.sv

@@ -1,12 +1,12 @@
 rtl/nv_pkg.sv
 rtl/nv_fifo.sv
 rtl/nv_ram_1r1w.sv
+rtl/nv_ram_fifo.sv
 syn/models/nv_regfile_model.sv
 syn/models/fakeregfile_128x64.sv
 syn/models/fakeregfile_64x64.sv
 syn/models/fakeregfile_32x46.sv
 rtl/nv_rx_placement_pkg.sv
-rtl/nv_rx_placement_rfifo.sv
 rtl/nv_rx_placement_window.sv
 rtl/nv_rx_placement_classify.sv
 rtl/nv_rx_placement_front.sv

@@ -5,5 +5,8 @@ dv/nv_tb_host.sv
 dv/nv_tb_link.sv
 dv/nv_tb_tests.sv
 dv/nv_tb_directed.sv
+dv/nv_tb_errors.sv
+dv/nv_tb_recovery.sv
+dv/nv_tb_scale.sv
 dv/nv_tb_axi_mem.sv
 dv/tb_top.sv

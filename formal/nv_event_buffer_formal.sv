@@ -202,6 +202,7 @@ module nv_event_buffer_formal
     host_prev <= host_ev;
   end
 
+`ifdef SYNTHESIS
   always_comb begin
     // valid held with its data until taken
     if (ack_hold) assume (ack_ev_valid && ack_ev == ack_prev);
@@ -240,6 +241,50 @@ module nv_event_buffer_formal
     assume (ack_tag != 2'd3 && rx_tag != 2'd3 && tmr_tag != 2'd3 && host_tag != 2'd3);
     if (rx_ev_valid && rx_tag != 2'd0) assume (rx_credited);
   end
+`else
+  // Simulation checks the stimulus at the clock only, because the inputs of one cycle do not
+  // change together.
+  default clocking cb @(posedge clk);
+  endclocking
+  // Checks start one cycle after reset, when the harness registers hold known values.
+  logic checking = 1'b0;
+
+  always_ff @(posedge clk) begin
+    checking <= rst_n;
+  end
+
+  default disable iff (!checking);
+
+  m_ack_hold: assume property (ack_hold |-> ack_ev_valid && ack_ev == ack_prev);
+  m_rx_hold: assume property (rx_hold |-> rx_ev_valid && rx_ev == rx_prev);
+  m_tmr_hold: assume property (tmr_hold |-> tmr_ev_valid && tmr_ev == tmr_prev);
+  m_host_hold: assume property (host_hold |-> host_ev_valid && host_ev == host_prev);
+  m_range: assume property (32'(ack_qpn) < NUM_QP && 32'(rx_qpn) < NUM_QP && 32'(tmr_qpn) < NUM_QP &&
+                            32'(host_qpn) < NUM_QP && 32'(deq_qpn) < NUM_QP &&
+                            32'(cred_req.qpn) < NUM_QP && 32'(watch_qp) < NUM_QP);
+  m_dequeue: assume property (deq_valid |-> queued[deq_qpn[QP_AW-1:0]] != '0);
+  m_tag_3: assume property (ack_tag != 2'd3 && rx_tag != 2'd3 && tmr_tag != 2'd3 && host_tag != 2'd3);
+  m_tag_credited: assume property (rx_ev_valid && rx_tag != 2'd0 |-> rx_credited);
+
+  for (genvar q = 0; q < NUM_QP; q++) begin : g_credit_sva
+    m_credit: assume property (32'(ack_ev_valid && ack_qpn == qpn_t'(q)) +
+                               32'(rx_ev_valid && rx_credited && rx_qpn == qpn_t'(q)) <= 32'(credits[q]));
+  end
+
+  for (genvar t = 1; t < 3; t++) begin : g_tag_sva
+    m_ack_tag: assume property (ack_ev_valid && ack_tag == 2'(t) |-> ack_qpn == watch_qp && !tag_in[t]);
+    m_rx_tag: assume property (rx_ev_valid && rx_tag == 2'(t) |-> rx_qpn == watch_qp && !tag_in[t]);
+    m_tmr_tag: assume property (tmr_ev_valid && tmr_tag == 2'(t) |-> tmr_qpn == watch_qp && !tag_in[t]);
+    m_host_tag: assume property (host_ev_valid && host_tag == 2'(t) |-> host_qpn == watch_qp && !tag_in[t]);
+    m_tag_once: assume property (32'(ack_ev_valid && ack_tag == 2'(t)) + 32'(rx_ev_valid && rx_tag == 2'(t)) +
+                                 32'(tmr_ev_valid && tmr_tag == 2'(t)) +
+                                 32'(host_ev_valid && host_tag == 2'(t)) <= 1);
+  end
+
+  m_tag_order: assume property ((ack_ev_valid && ack_tag == 2'd2) || (rx_ev_valid && rx_tag == 2'd2) ||
+                                (tmr_ev_valid && tmr_tag == 2'd2) || (host_ev_valid && host_tag == 2'd2)
+                                |-> tag_in[1]);
+`endif
 
   // MODEL STATE
   logic [4:0] watch_enqs;
@@ -392,5 +437,30 @@ module nv_event_buffer_formal
 `endif
     end
   end
+
+  // CONCURRENT FORM
+  // The proved properties as sampled assertions, all three groups at once, for simulation
+  // runs of this harness. The solver reads only the immediate form above.
+`ifndef SYNTHESIS
+  a_stock: assert property (32'(u_dut.free_count) == stock);
+  a_all_entries: assert property (32'(u_dut.free_count) + listed + 32'(pipe_valid[0]) +
+                                  32'(pipe_valid[1]) == ENTRIES);
+  a_credit_entry: assert property (32'(u_dut.free_count) >= 32'(u_dut.credits_out) + 32'(cred_rsp_ok));
+  a_credits: assert property (32'(u_dut.credits_out) == credits_held &&
+                              u_dut.spare + u_dut.credits_out == u_dut.free_count);
+  a_alloc_free: assert property (u_dut.enq_valid && u_dut.alloc_entry == watch_entry |-> !entry_held);
+  a_free_held: assert property (u_dut.free_valid && u_dut.free_entry == watch_entry |-> entry_held);
+  a_out_qp: assert property (pipe_valid[1] |->
+                             out_valid && out_ev.ev.qpn == pipe_qpn[1] && out_ev.last == pipe_last[1]);
+  a_tag_out_after: assert property (out_valid && out_ev.ev.tag == 2'd2 |-> tag_out[1]);
+
+  for (genvar t = 1; t < 3; t++) begin : g_order_sva
+    // The dequeue count wraps in a long run, so the place is checked until the tag leaves.
+    a_tag_place: assert property (pipe_valid[1] && pipe_qpn[1] == watch_qp && tag_in[t] && !tag_out[t] &&
+                                  pipe_seq[1] == tag_pos[t] |-> out_ev.ev.tag == 2'(t));
+    a_tag_once: assert property (pipe_valid[1] && pipe_qpn[1] == watch_qp && out_ev.ev.tag == 2'(t) |->
+                                 tag_in[t] && pipe_seq[1] == tag_pos[t]);
+  end
+`endif
 
 endmodule

@@ -313,4 +313,60 @@ module nv_scheduler_formal
     end
   end
 
+  // CONCURRENT FORM
+  // The same properties as sampled assertions, for simulation runs of this harness. The
+  // solver reads only the immediate form above.
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk);
+  endclocking
+  // Checks start one cycle after reset, when the harness registers hold known values.
+  logic checking = 1'b0;
+
+  always_ff @(posedge clk) begin
+    checking <= rst_n;
+  end
+
+  default disable iff (!checking);
+
+  a_dispatch_free: assert property (deq_valid |-> !in_pipeline[deq_idx] && queued[deq_idx] && disp_ok);
+  a_return_once: assert property (u_dut.ret_push |->
+                                  !queued[u_dut.in_ret_idx] && !in_pipeline[u_dut.in_ret_idx]);
+  a_notice_once: assert property (u_dut.new_push |->
+                                  !queued[u_dut.in_notice_idx] && !in_pipeline[u_dut.in_notice_idx]);
+  a_same_cycle: assert property (u_dut.ret_push && u_dut.new_push |->
+                                 u_dut.in_ret_idx != u_dut.in_notice_idx);
+  a_new_ring: assert property (!(u_dut.u_new_queue.ram_we && (32'(u_dut.u_new_queue.ram_count) == NUM_QP)));
+  a_ret_ring: assert property (!(u_dut.u_ret_queue.ram_we && (32'(u_dut.u_ret_queue.ram_count) == NUM_QP)));
+  a_new_head: assert property (!(u_dut.u_new_queue.head_push && !u_dut.u_new_queue.head_in_ready));
+  a_ret_head: assert property (!(u_dut.u_ret_queue.head_push && !u_dut.u_ret_queue.head_in_ready));
+  a_return_seen: assert property (u_dut.in_ret_valid == ret_seen_valid &&
+                                  (!ret_seen_valid || u_dut.in_ret_idx == ret_seen_idx));
+
+  for (genvar q = 0; q < NUM_QP; q++) begin : g_qp_sva
+    a_one_copy: assert property (copies[q] == 5'(queued[q]));
+    a_active: assert property (u_dut.is_active[q] == (queued[q] || in_pipeline[q] ||
+                               (u_dut.in_ret_valid && u_dut.in_ret_idx == qp_index_t'(q))));
+    a_one_place: assert property (32'(queued[q]) + 32'(in_pipeline[q]) +
+                                  32'(u_dut.in_ret_valid && u_dut.in_ret_idx == qp_index_t'(q)) <= 1);
+    a_new_events: assert property (!u_dut.has_new_events[q] || u_dut.is_active[q]);
+`ifndef SAFETY_ONLY
+    a_bound: assert property (queued[q] |->
+                              32'(waited[q]) + 2 * 32'(place[q]) + 32'(in_ret_queue[q] != u_dut.turn_ret)
+                              <= BOUND);
+    a_wait: assert property (32'(waited[q]) <= BOUND);
+`endif
+  end
+
+  for (genvar i = 0; i < PIPE; i++) begin : g_pipe_sva
+    for (genvar j = i + 1; j < PIPE; j++) begin : g_other
+      a_unique: assert property (!(pipe_valid[i] && pipe_valid[j] && pipe_idx[i] == pipe_idx[j]));
+    end
+    a_not_returning: assert property (pipe_valid[i] |->
+                                      !(u_dut.in_ret_valid && u_dut.in_ret_idx == pipe_idx[i]));
+  end
+
+  c_same_cycle: cover property (u_dut.in_notice_valid && u_dut.in_ret_valid &&
+                                u_dut.in_notice_idx == u_dut.in_ret_idx);
+`endif
+
 endmodule

@@ -66,6 +66,19 @@ module nv_tb_axi_mem
 
   nv_tb_store store = get_store(ENGINE);
 
+  // Fixed latency in cycles, overriding the random range
+  initial begin
+    int latency;
+    if ($value$plusargs("AXI_RD_LAT=%d", latency)) begin
+      store.rd_lat_min = latency;
+      store.rd_lat_max = latency;
+    end
+    if ($value$plusargs("AXI_WR_LAT=%d", latency)) begin
+      store.wr_lat_min = latency;
+      store.wr_lat_max = latency;
+    end
+  end
+
   // STATE
   longint unsigned cycle;
   burst_t rd_q[int][$];
@@ -151,7 +164,8 @@ module nv_tb_axi_mem
     b.addr = {araddr[63:7], 7'd0};
     b.beats = arlen + 1;
     b.ready_cycle = cycle + rand_range(store.rd_lat_min, store.rd_lat_max);
-    b.error = in_error_range(b.addr, b.beats) || store.rd_bursts == store.err_rd_nth;
+    b.error = store.error_range_hit(0, b.id, b.addr, b.beats) || in_error_range(b.addr, b.beats) ||
+              store.rd_bursts == store.err_rd_nth;
     b.serial = ++serial;
     b.done = 0;
     rd_q[b.id].push_back(b);
@@ -166,7 +180,8 @@ module nv_tb_axi_mem
       w.burst.id = awid;
       w.burst.addr = {awaddr[63:7], 7'd0};
       w.burst.beats = awlen + 1;
-      w.burst.error = in_error_range(w.burst.addr, w.burst.beats) || store.wr_bursts == store.err_wr_nth;
+      w.burst.error = store.error_range_hit(1, w.burst.id, w.burst.addr, w.burst.beats) ||
+                      in_error_range(w.burst.addr, w.burst.beats) || store.wr_bursts == store.err_wr_nth;
       w.burst.serial = ++serial;
       aw_q.push_back(w);
     end
@@ -283,6 +298,7 @@ module nv_tb_axi_mem
           string problem = store.check_write(line << 7, w.beats[i].strb);
           if (problem != "") tb_error($sformatf("axi%0d: %s", ENGINE, problem));
           store.write_line(line, w.beats[i].data, w.beats[i].strb);
+          if (id == 0) store.placed_bytes += $countones(w.beats[i].strb);
         end
       bvalid <= 1'b1;
       bid <= id;

@@ -176,6 +176,15 @@ package nv_tb_pkg;
     string           tag;
   endclass
 
+  class nv_tb_error_range;
+    longint unsigned lo;
+    longint unsigned hi;          // one past the last byte
+    bit              write;
+    int              id;
+    bit              once;
+    int              hits;
+  endclass
+
   class nv_tb_store;
     int engine;
     logic [1023:0] lines[longint unsigned];
@@ -204,6 +213,8 @@ package nv_tb_pkg;
     longint unsigned wr_reordered;
     longint unsigned rd_errors;
     longint unsigned wr_errors;
+    longint unsigned placed_bytes;    // strobed bytes of OKAY payload writes (ID 0)
+    nv_tb_error_range err_ranges[$];
 
     // Error on the Nth read or write burst from now, 0 for none
     function void set_error_nth(longint unsigned read_nth, longint unsigned write_nth);
@@ -214,6 +225,40 @@ package nv_tb_pkg;
     function void set_error_range(longint unsigned lo, longint unsigned hi);
       err_lo = lo;
       err_hi = hi;
+    endfunction
+
+    // One more SLVERR range, for reads or writes, on one AXI ID (-1 for any),
+    // and for its first hit only when once is set
+    function void add_error_range(longint unsigned lo, longint unsigned hi, bit write, int id = -1, bit once = 0);
+      nv_tb_error_range r = new;
+      r.lo = lo;
+      r.hi = hi;
+      r.write = write;
+      r.id = id;
+      r.once = once;
+      err_ranges.push_back(r);
+    endfunction
+
+    // Whether a burst gets SLVERR from the added ranges, counting the hit
+    function bit error_range_hit(bit write, int id, longint unsigned addr, int beats);
+      bit hit = 0;
+      foreach (err_ranges[i]) begin
+        nv_tb_error_range r = err_ranges[i];
+        if (r.write != write || (r.id >= 0 && r.id != id) || (r.once && r.hits != 0)) continue;
+        if (addr < r.hi && addr + beats * LINE_BYTES > r.lo) begin
+          r.hits++;
+          hit = 1;
+        end
+      end
+      return hit;
+    endfunction
+
+    // Fixed latency in cycles, from address (reads) or last data beat (writes) to the answer
+    function void set_latency(int read_cycles, int write_cycles);
+      rd_lat_min = read_cycles;
+      rd_lat_max = read_cycles;
+      wr_lat_min = write_cycles;
+      wr_lat_max = write_cycles;
     endfunction
 
     function string summary();

@@ -14,6 +14,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
 | `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, their link filters, and a monitor of each engine's RX stream and read addresses |
+| `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `top.f`, `tests.list` | file list and test list (`<name> <seed> [plusargs]`) |
@@ -48,7 +49,10 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+AXI_RD_LAT_MIN=`, `+AXI_RD_LAT_MAX=`, `+AXI_WR_LAT_MIN=`, `+AXI_WR_LAT_MAX=` | 4, 40, 2, 24 | memory latency in cycles |
 | `+AXI_READY_PCT=`, `+AXI_VALID_PCT=` | 100 | AW/W/AR ready and R/B valid chance per cycle |
 | `+AXI_OOO=`, `+AXI_INTERLEAVE=` | 1, 0 | out-of-order returns across IDs, beat interleaving |
+| `+AXI_RD_LAT=`, `+AXI_WR_LAT=` | off | fixed memory latency in cycles, in place of the ranges above |
 | `+AXI0_ERR_LO=`, `+AXI0_ERR_HI=` (hex), `+AXI0_ERR_RD_NTH=`, `+AXI0_ERR_WR_NTH=` | off | SLVERR injection on engine A (`AXI1_` for B) |
+| `+HOST_LATENCY=` | 320 | fixed memory latency of `line_rate_*` and `retx_latency_*` in cycles (1,600 in `retx_latency_5us`) |
+| `+SMALL_INTERVAL=`, `+RETX_MTU_LOG=` | 4, 12 | cycles between B's short messages in `data_under_acks`, MTU of `retx_latency_*` |
 | `+LINK_DROP_PPM=`, `+LINK_DUP_PPM=`, `+LINK_REORDER_PPM=`, `+LINK_BAD_PPM=` | 0 | link faults per million frames |
 | `+LINK_REORDER_DEPTH=`, `+LINK_LATENCY=` | 4, 16 | reorder span, link delay in cycles |
 | `+LINK_TX_READY_PCT=`, `+LINK_BUBBLE_PCT=` | 100, 0 | TX backpressure, gaps inside RX frames |

@@ -4,7 +4,9 @@ RTL_F := rtl/nv_toe.f
 LAYOUT_F := rtl/nv_toe_layout.f
 
 include tools/tools.mk
-export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT
+# Options of a test marked @random_start=<module> in a test list
+SIM_RANDOM_START_OPT := $(call SIM_RANDOM_START,{seed},{module})
+export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT SIM_RANDOM_START_OPT
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
 SLANG := slang --quiet

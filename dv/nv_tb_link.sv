@@ -21,6 +21,10 @@ package nv_tb_link_pkg;
                                input int dest_qpn, input int psn);
       return LINK_PASS;
     endfunction
+
+    // Changes a frame's bytes after capture and the wire check
+    virtual function void rewrite(int src, ref byte unsigned bytes[$]);
+    endfunction
   endclass
 
   // One direction of the link: faults, counts and capture
@@ -37,6 +41,7 @@ package nv_tb_link_pkg;
     int tx_ready_pct = 100;
     int bubble_pct = 0;
     int fault_data_only = 0;
+    bit tx_paused;                       // MAC pause: TX ready held low
     int pcap_fd = 0;
 
     frame_t flight[$];
@@ -54,6 +59,7 @@ package nv_tb_link_pkg;
     longint unsigned reordered;
     longint unsigned bad_frames;
     longint unsigned delivered;
+    longint unsigned injected;
 
     function new(int src);
       string path;
@@ -180,6 +186,7 @@ package nv_tb_link_pkg;
       f.bad = 0;
       f.release_cycle = cycle + latency;
       current.delete();
+      if (filter != null) filter.rewrite(src, f.bytes);
       if (filter != null) begin
         int verdict = filter.judge(src, f.bytes, is_data, is_ack, dest_qpn, psn);
         if (verdict == LINK_DROP) begin
@@ -226,6 +233,17 @@ package nv_tb_link_pkg;
       end
     endfunction
 
+    // A hand-built frame for the receiver, queued behind frames already due
+    function void inject(const ref byte unsigned bytes[$], input bit bad, input int delay = 0);
+      frame_t f;
+      f.bytes = bytes;
+      f.bad = bad;
+      f.release_cycle = cycle + delay;
+      if (bad) bad_frames++;
+      injected++;
+      enqueue(f);
+    endfunction
+
     function bit frame_ready();
       return flight.size() != 0 && flight[0].release_cycle <= cycle;
     endfunction
@@ -254,7 +272,8 @@ module nv_tb_link_path
   parameter int SRC = 0
 ) (
   input  logic          clk,
-  input  logic          rst_n,
+  input  logic          tx_rst_n,     // with the transmitting engine
+  input  logic          rx_rst_n,     // with the receiving engine
 
   input  logic          tx_tvalid,
   output logic          tx_tready,
@@ -278,8 +297,8 @@ module nv_tb_link_path
   bit tready_seen;
 
   // TX SIDE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) begin
       tx_tready <= 1'b0;
       current.delete();
     end else begin
@@ -293,14 +312,14 @@ module nv_tb_link_path
         for (int i = 0; i < count; i++) current.push_back(tx_tdata[8*i +: 8]);
         if (tx_tlast) link.frame_done(current);
       end
-      tx_tready <= link.tx_ready_pct >= 100 || int'($urandom % 100) < link.tx_ready_pct;
+      tx_tready <= !link.tx_paused && (link.tx_ready_pct >= 100 || int'($urandom % 100) < link.tx_ready_pct);
     end
   end
 
   // RX SIDE
   // Frames leave without waiting for rx_tready, which must stay high once up
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
       rx_tvalid <= 1'b0;
       rx_tlast <= 1'b0;
       rx_tuser <= 1'b0;
@@ -348,7 +367,8 @@ endmodule
 // Link between engine A and engine B, one path each way
 module nv_tb_link (
   input  logic          clk,
-  input  logic          rst_n,
+  input  logic          a_rst_n,
+  input  logic          b_rst_n,
 
   input  logic          a_tx_tvalid,
   output logic          a_tx_tready,
@@ -379,7 +399,8 @@ module nv_tb_link (
     .SRC (0)
   ) u_a2b (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .tx_rst_n  (a_rst_n),
+    .rx_rst_n  (b_rst_n),
     .tx_tvalid (a_tx_tvalid),
     .tx_tready (a_tx_tready),
     .tx_tdata  (a_tx_tdata),
@@ -397,7 +418,8 @@ module nv_tb_link (
     .SRC (1)
   ) u_b2a (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .tx_rst_n  (b_rst_n),
+    .rx_rst_n  (a_rst_n),
     .tx_tvalid (b_tx_tvalid),
     .tx_tready (b_tx_tready),
     .tx_tdata  (b_tx_tdata),

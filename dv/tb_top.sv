@@ -1,17 +1,33 @@
 `timescale 1ns / 1ps
 
 // Two engines joined by the link model, each with its own host memory and host
-module tb_top;
+module tb_top #(
+  parameter bit LAYOUT = 1'b0  // engines at the layout size
+);
   import nv_tb_pkg::*;
   import nv_tb_model_pkg::*;
   import nv_tb_tests_pkg::*;
 
   localparam int ENGINES = 2;
+  localparam nv_pkg::nv_cfg_t CFG = LAYOUT ? nv_pkg::NV_CFG_LAYOUT : nv_pkg::NV_CFG_DEFAULT;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1.5625 clk = ~clk;
+
+  // ONE ENGINE IN RESET
+  // A test resets one engine with its memory, register master and side of the
+  // link, while the other engine runs on.
+  logic engine_hold  [ENGINES] = '{default: 1'b0};
+  logic engine_rst_n [ENGINES];
+
+  always @(negedge clk)
+    for (int e = 0; e < ENGINES; e++) engine_hold[e] <= nv_tb_errors_pkg::engine_reset_request[e];
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_reset
+    assign engine_rst_n[e] = rst_n && !engine_hold[e];
+  end
 
   // ENGINE PORTS
   logic          rx_tvalid [ENGINES];
@@ -76,9 +92,16 @@ module tb_top;
 
   // ENGINES AND THEIR MEMORIES
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
-    nv_toe_top u_engine (
+`ifdef NV_NETLIST
+    // 256-QP netlist
+    nv_toe_layout u_engine (
+`else
+    nv_toe_top #(
+      .CFG (CFG)
+    ) u_engine (
+`endif
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (engine_rst_n[e]),
       .rx_tvalid      (rx_tvalid[e]),
       .rx_tready      (rx_tready[e]),
       .rx_tdata       (rx_tdata[e]),
@@ -142,7 +165,7 @@ module tb_top;
       .ENGINE (e)
     ) u_mem (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (engine_rst_n[e]),
       .awvalid (axi_awvalid[e]),
       .awready (axi_awready[e]),
       .awid    (axi_awid[e]),
@@ -178,7 +201,7 @@ module tb_top;
       .ENGINE (e)
     ) u_axil (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (engine_rst_n[e]),
       .awvalid        (axil_awvalid[e]),
       .awready        (axil_awready[e]),
       .awaddr         (axil_awaddr[e]),
@@ -202,7 +225,7 @@ module tb_top;
       .ENGINE (e)
     ) u_monitor (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (engine_rst_n[e]),
       .rx_tvalid (rx_tvalid[e]),
       .rx_tready (rx_tready[e]),
       .rx_tdata  (rx_tdata[e]),
@@ -216,7 +239,8 @@ module tb_top;
 
   nv_tb_link u_link (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .a_rst_n     (engine_rst_n[0]),
+    .b_rst_n     (engine_rst_n[1]),
     .a_tx_tvalid (tx_tvalid[0]),
     .a_tx_tready (tx_tready[0]),
     .a_tx_tdata  (tx_tdata[0]),
@@ -240,6 +264,41 @@ module tb_top;
     .b_rx_tlast  (rx_tlast[1]),
     .b_rx_tuser  (rx_tuser[1])
   );
+
+  // CONTROL OUTPUTS
+  // Every handshake output must be known once reset has been applied. In
+  // reset and in the first cycle after it no transfer may be offered, and
+  // rx_tready must be low since the tables are not cleared yet.
+  for (genvar e = 0; e < ENGINES; e++) begin : g_outputs
+    int reset_edges;
+    int edges_since_reset = 2;
+    bit reported;
+
+    always @(posedge clk)
+      if (!engine_rst_n[e]) begin
+        reset_edges++;
+        edges_since_reset = 0;
+      end else if (edges_since_reset < 2) begin
+        edges_since_reset++;
+      end
+
+    always @(negedge clk) begin
+      automatic logic [11:0] control = {rx_tready[e], tx_tvalid[e], axil_awready[e], axil_wready[e],
+                                        axil_bvalid[e], axil_arready[e], axil_rvalid[e], axi_awvalid[e],
+                                        axi_wvalid[e], axi_bready[e], axi_arvalid[e], axi_rready[e]};
+      automatic logic [5:0] offers = {rx_tready[e], tx_tvalid[e], axil_bvalid[e], axil_rvalid[e], axi_awvalid[e],
+                                      axi_arvalid[e]};
+      if (reset_edges > 0 && !reported && $isunknown(control)) begin
+        reported = 1;
+        tb_error($sformatf("engine %0d: unknown handshake output %b (rx_tready, tx_tvalid, axil awready, wready, bvalid, arready, rvalid, axi awvalid, wvalid, bready, arvalid, rready)",
+                           e, control));
+      end else if (reset_edges > 0 && !reported && edges_since_reset < 2 && offers != 0) begin
+        reported = 1;
+        tb_error($sformatf("engine %0d: %s offers %b (rx_tready, tx_tvalid, axil bvalid, rvalid, axi awvalid, arvalid)",
+                           e, edges_since_reset == 0 ? "in reset" : "first cycle after reset", offers));
+      end
+    end
+  end
 
   // TEST CONTROL
   longint unsigned max_cycles = 300000;
@@ -278,7 +337,10 @@ module tb_top;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     $display("test %s, reset for %0d cycles", test_name, reset_cycles);
-    rst_n = 1'b0;
+
+    // A falling edge before the first clock applies the asynchronous reset,
+    // which a two-state start at 0 would otherwise never see
+    #0.5 rst_n = 1'b0;
     repeat (reset_cycles) @(posedge clk);
     @(negedge clk) rst_n = 1'b1;
     tests = new();

@@ -28,10 +28,33 @@ def read_known(path):
     return known
 
 
+def sim_options(words, seed):
+    """Plusargs, and simulator options for the markers of a test list."""
+    plusargs, options = [], []
+    for word in words:
+        if word.startswith("@random_start="):
+            template = os.environ.get("SIM_RANDOM_START_OPT")
+            if not template:
+                raise ValueError("SIM_RANDOM_START_OPT is not set, so %s cannot run" % word)
+            module = word.split("=", 1)[1]
+            options += shlex.split(template.replace("{seed}", str(seed)).replace("{module}", module))
+        elif word.startswith("@"):
+            raise ValueError("unknown marker %s" % word)
+        else:
+            plusargs.append(word)
+    return plusargs, options
+
+
 def run(job, sim, build, timeout):
-    name, top, files, seed, plusargs = job
+    name, top, files, seed, words = job
     log = os.path.join(build, "logs", name + ".log")
-    command = shlex.split(sim)
+    try:
+        plusargs, options = sim_options(words, seed)
+    except ValueError as err:
+        with open(log, "w") as handle:
+            handle.write("%s\n" % err)
+        return name, False, 0.0, log
+    command = shlex.split(sim) + options
     for item in files:
         command += [os.environ.get("SIM_FILES_OPT", "-f"), item]
     command += [os.environ.get("SIM_TOP_OPT", "--top"), top,

@@ -17,11 +17,12 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
-| `top.f`, `tests.list` | file list and test list (`<name> <seed> [plusargs]`) |
+| `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |
+| `top.f`, `tests.list` | file list and test list (`<name> <seed> [plusargs] [@random_start=<module>]`) |
 
 ## Running
 
-`make test-top` runs `tests.list` in the simulator, with the tests of `known_failures.list` reported but not failing the target. One test by hand is the simulator's run of `rtl/nv_toe.f` and `dv/top.f` with top `tb_top`, a seed and `+TEST=<name>`.
+`make test-top` runs `tests.list` in the simulator, with the tests of `known_failures.list` reported but not failing the target. One test by hand is the simulator's run of `rtl/nv_toe.f` and `dv/top.f` with top `tb_top`, a seed and `+TEST=<name>`. A test marked `@random_start=<module>` runs with that module started from random two-state values, through `SIM_RANDOM_START` of `tools/tools.mk`.
 
 A test ends with `PASS <test>`, or with one `$error` that gives the count and the first error. Every error is printed as it is found. `check_pcap.py` needs scapy (`pip install scapy`); a test with `+PCAP` fails when the check cannot run.
 
@@ -34,6 +35,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 - Wire: every frame's Ethernet, IPv4 and UDP fields, checksum, ports, destination QPN, PSN, opcode, offset, payload length and payload bytes (while the send is pending).
 - AXI: burst size, type, alignment, length and 4 KB rule, ID map, WLAST, full middle strobes, RREADY and BREADY high when data is offered.
 - Streams: TKEEP rules on TX, `rx_tready` never low once it has risen.
+- Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it.
 - Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made.
 
 ## Plusargs

@@ -21,10 +21,15 @@ def read_list(path):
 
 
 def read_known(path):
+    """Known failures: a run name, then a reason in plain words (not split as shell words)."""
     known = {}
     if path and os.path.exists(path):
-        for _, words in read_list(path):
-            known[words[0]] = " ".join(words[1:])
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
     return known
 
 

@@ -1,5 +1,5 @@
-# gatesyn script: the full-size design at the slow corner, RAMs as macros.
-# Settings come from the flow variables of syn/config.mk and the platform's config.mk.
+# gatesyn script: a design configuration at the slow corner, RAMs as macros.
+# Settings come from the flow variables of the configuration and the platform's config.mk.
 # Usage: gatesyn tools/synth.tcl OUT_DIR
 
 set out_dir [lindex $argv 0]
@@ -26,10 +26,22 @@ set_thread_count [env_list NUM_CORES]
 
 # DESIGN
 read_rtl -top $top -ignore_assertions [env_list VERILOG_FILES]
-set_design_rules -same_polarity
+# A configuration may keep every RAM macro that the RTL places, also one whose data nothing
+# reads, so that the equivalence check pairs the macros one to one (SYNTH_KEEP_MACROS).
+if {[env_list SYNTH_KEEP_MACROS] eq "1"} {
+  set_design_rules -same_polarity -keep_macros
+} else {
+  set_design_rules -same_polarity
+}
 read_sdc [env_list SDC_FILE]
 
-synthesize
+# The stages guide eqcheck and leave the netlist as it is.
+set stages [env_list SYNTH_STAGES]
+if {$stages ne {}} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 
 # REPORTS

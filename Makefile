@@ -11,7 +11,7 @@ export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT SIM_R
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
 SLANG := slang --quiet
 
-.PHONY: all ci lint test test-unit test-top elab synth model formal mutants regs coverage clean
+.PHONY: all ci lint test test-unit test-top elab synth synth-layout eqcheck gls pnr model formal mutants regs coverage clean
 
 all: lint test elab
 
@@ -45,6 +45,35 @@ elab:
 # SYNTHESIS (outside CI)
 synth:
 	$(SYNTH_RUN)
+
+synth-layout:
+	$(SYNTH_LAYOUT_RUN)
+
+# EQUIVALENCE (outside CI)
+eqcheck:
+	$(EQCHECK_RUN)
+
+# GATE-LEVEL SIMULATION (outside CI)
+# One top-level test on the netlist of synth-layout, with the ASAP7 cell models.
+GLS_NETLIST := $(BUILD)/synth-layout/nv_toe_layout.v
+GLS_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gls:
+	test -s $(GLS_NETLIST)
+	mkdir -p $(BUILD)/gls
+	{ echo +define+NV_NETLIST; grep -v '^dv/nv_tb_cover.sv' dv/top.f; echo $(GLS_NETLIST); \
+	  printf '%s\n' $(GLS_CELLS); } > $(BUILD)/gls/netlist.f
+	SIM_RUN="$(SIM_RUN) $(SIM_GATE_OPT)" python3 scripts/run_tests.py --build $(BUILD)/gls \
+	  --top-list dv/gls_tests.list --top tb_top --top-files $(RTL_F) $(BUILD)/gls/netlist.f
+
+# LAYOUT (outside CI)
+# The 256-QP netlist of synth-layout through the OpenROAD flow, at the slow and fast corners.
+pnr:
+	test -s $(BUILD)/synth-layout/nv_toe_layout.v
+	$(PNR_RUN)
+	python3 scripts/pnr_check.py --corners WC BC \
+	  --reports $(PNR_WORK)/reports/asap7/nv_toe_layout/base --logs $(PNR_WORK)/logs/asap7/nv_toe_layout/base
 
 # PROTOCOL MODELS (outside CI)
 model:

@@ -8,5 +8,6 @@ dv/nv_tb_directed.sv
 dv/nv_tb_errors.sv
 dv/nv_tb_recovery.sv
 dv/nv_tb_scale.sv
+dv/nv_tb_rx_rate.sv
 dv/nv_tb_axi_mem.sv
 dv/tb_top.sv

@@ -15,6 +15,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
 | `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, their link filters, and a monitor of each engine's RX stream and read addresses |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
+| `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |
@@ -55,6 +56,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+AXI0_ERR_LO=`, `+AXI0_ERR_HI=` (hex), `+AXI0_ERR_RD_NTH=`, `+AXI0_ERR_WR_NTH=` | off | SLVERR injection on engine A (`AXI1_` for B) |
 | `+HOST_LATENCY=` | 320 | fixed memory latency of `line_rate_*` and `retx_latency_*` in cycles (1,600 in `retx_latency_5us`) |
 | `+SMALL_INTERVAL=`, `+RETX_MTU_LOG=` | 4, 12 | cycles between B's short messages in `data_under_acks`, MTU of `retx_latency_*` |
+| `+RX_QPS=`, `+RX_MESSAGES=`, `+RX_INTERVAL=`, `+RX_SETTLE=`, `+RX_BACK_TO_BACK=` | by test | receiving QPs and messages of `rx_rate_*`, cycles between frames of `rx_rate_min` (wire rate of 60-byte frames, 1.0752), extra cycles before the frames, frames of the MTU tests back to back on the stream rather than the wire |
 | `+LINK_DROP_PPM=`, `+LINK_DUP_PPM=`, `+LINK_REORDER_PPM=`, `+LINK_BAD_PPM=` | 0 | link faults per million frames |
 | `+LINK_REORDER_DEPTH=`, `+LINK_LATENCY=` | 4, 16 | reorder span, link delay in cycles |
 | `+LINK_TX_READY_PCT=`, `+LINK_BUBBLE_PCT=` | 100, 0 | TX backpressure, gaps inside RX frames |

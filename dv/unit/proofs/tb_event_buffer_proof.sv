@@ -17,6 +17,7 @@ module tb_event_buffer_proof;
   logic     [1:0] watch_entry;
 
   int unsigned cycles = 40000;
+  int unsigned failures;
   int unsigned entered;
   int unsigned dequeued;
   int unsigned refused;
@@ -46,6 +47,11 @@ module tb_event_buffer_proof;
   );
 
   always #5 clk = ~clk;
+
+  function automatic void fail(input string message);
+    failures++;
+    $error("%s", message);
+  endfunction
 
   initial begin
     for (int s = 0; s < SOURCES; s++) begin
@@ -132,10 +138,12 @@ module tb_event_buffer_proof;
     @(negedge clk);
     $display("event buffer proof run: %0d cycles, %0d events entered, %0d dequeued, %0d credits refused, %0d cycles with no free entry, tags out %0d %0d",
              cycles, entered, dequeued, refused, empty_cycles, u_harness.tag_out[1], u_harness.tag_out[2]);
-    if (dequeued < cycles / 20) $error("only %0d dequeues in %0d cycles", dequeued, cycles);
-    if (refused == 0) $error("no credit was refused");
-    if (empty_cycles == 0) $error("the free list never ran empty");
-    if (!u_harness.tag_out[1] || !u_harness.tag_out[2]) $error("a tagged event never left");
+    if (dequeued < cycles / 20) fail($sformatf("only %0d dequeues in %0d cycles", dequeued, cycles));
+    if (refused == 0) fail("no credit was refused");
+    if (empty_cycles == 0) fail("the free list never ran empty");
+    if (!u_harness.tag_out[1] || !u_harness.tag_out[2]) fail("a tagged event never left");
+    // A failed assertion also ends the run with an error status, which the runner checks.
+    if (failures == 0) $display("PASS");
     $finish;
   end
 

@@ -9,6 +9,7 @@ module tb_scheduler_proof;
   logic disp_ok = 1'b0;
 
   int unsigned cycles = 40000;
+  int unsigned failures;
   int unsigned dispatches;
   int unsigned same_cycle;
   int unsigned longest_wait;
@@ -22,6 +23,11 @@ module tb_scheduler_proof;
   );
 
   always #5 clk = ~clk;
+
+  function automatic void fail(input string message);
+    failures++;
+    $error("%s", message);
+  endfunction
 
   // STIMULUS
   // Notice and credit rates change every 2,000 cycles so that both a loaded and a nearly
@@ -44,9 +50,11 @@ module tb_scheduler_proof;
     @(negedge clk);
     $display("scheduler proof run: %0d cycles, %0d dispatches, %0d same-QP notice and return, longest wait %0d of %0d",
              cycles, dispatches, same_cycle, longest_wait, u_harness.BOUND);
-    if (dispatches < cycles / 8) $error("only %0d dispatches in %0d cycles", dispatches, cycles);
-    if (same_cycle == 0) $error("a notice and a return never named the same QP in one cycle");
-    if (longest_wait < u_harness.BOUND / 2) $error("no queued QP waited half the dispatch bound");
+    if (dispatches < cycles / 8) fail($sformatf("only %0d dispatches in %0d cycles", dispatches, cycles));
+    if (same_cycle == 0) fail("a notice and a return never named the same QP in one cycle");
+    if (longest_wait < u_harness.BOUND / 2) fail("no queued QP waited half the dispatch bound");
+    // A failed assertion also ends the run with an error status, which the runner checks.
+    if (failures == 0) $display("PASS");
     $finish;
   end
 

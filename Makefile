@@ -89,12 +89,12 @@ mutants:
 	  --enabled dv/mutant_units.list --waivers dv/mutant_waivers.list --build $(BUILD)/mutants
 
 # COVERAGE (outside CI)
-# The top-level testbench joins with COVERAGE_TOP=1 because its build takes longer than the units.
-COVERAGE_TOP_ARGS := --top-list dv/tests.list --top tb_top --top-files $(RTL_F) dv/top.f
-
+# Verilator builds the top-level testbench at the layout size, 256 QPs.
 coverage:
 	python3 scripts/coverage.py --build $(BUILD)/coverage --unit-list dv/unit/units.list \
-	  --rtl-list $(RTL_F) --waivers dv/coverage_waivers.txt $(if $(COVERAGE_TOP),$(COVERAGE_TOP_ARGS))
+	  --top-list dv/tests.list --top tb_top --top-files $(RTL_F) dv/top.f --top-param LAYOUT=1 \
+	  --top-skip dv/coverage_skip.list --cover-files dv/nv_tb_cover.sv --known dv/known_failures.list \
+	  --config dv/coverage.vlt --rtl-list $(RTL_F) --waivers dv/coverage_waivers.txt
 
 # REGISTER TABLE
 regs:

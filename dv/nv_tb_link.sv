@@ -234,7 +234,7 @@ package nv_tb_link_pkg;
     endfunction
 
     // A hand-built frame for the receiver, queued behind frames already due
-    function void inject(const ref byte unsigned bytes[$], input bit bad, input int delay = 0);
+    function void inject(input byte unsigned bytes[$], input bit bad, input int delay = 0);
       frame_t f;
       f.bytes = bytes;
       f.bad = bad;

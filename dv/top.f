@@ -11,3 +11,4 @@ dv/nv_tb_scale.sv
 dv/nv_tb_rx_rate.sv
 dv/nv_tb_axi_mem.sv
 dv/tb_top.sv
+dv/nv_tb_cover.sv

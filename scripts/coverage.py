@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL with Verilator over the unit and top-level testbenches."""
+"""Line and branch coverage of the RTL and the test plan's cover points with Verilator."""
 import argparse
 import concurrent.futures as cf
 import os
@@ -7,12 +7,12 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--build-jobs", "2", "-j", "2",
 ]
 PASS_LINE = re.compile(r"^\s*PASS\b", re.M)
 
@@ -45,12 +45,13 @@ def reads_seed(sources):
 
 
 # BUILD AND RUN
-def build(job, build_dir):
+def build(job, build_dir, flags, jobs):
     top, filelists = job
     key = top + "".join("_" + os.path.dirname(f).replace("/", "_") for f in filelists)
     obj = os.path.join(build_dir, "obj", key)
     log = os.path.join(build_dir, "logs", "build_" + key + ".log")
-    command = ["verilator"] + VERILATOR_FLAGS + ["--Mdir", obj, "--top-module", top]
+    command = ["verilator"] + VERILATOR_FLAGS + flags + ["--build-jobs", str(jobs), "-j", str(jobs),
+                                                          "--Mdir", obj, "--top-module", top]
     for filelist in filelists:
         command += ["-f", filelist]
     start = time.time()
@@ -95,8 +96,10 @@ def run(test, binary, build_dir, timeout):
 
 # COVERAGE DATA
 def read_points(path):
-    """Points of a coverage file summed over instances: {(file, line, column, kind, arm): (lines, count)}."""
+    """Line and branch points summed over instances, {(file, line, column, kind, arm): (lines, count)},
+    and cover points summed over instances, {(file, name): count}."""
     points = {}
+    covers = {}
     with open(path) as handle:
         for text in handle:
             if not text.startswith("C '"):
@@ -104,6 +107,14 @@ def read_points(path):
             key, count = text[3:].rsplit("' ", 1)
             fields = dict(part.split("\x02", 1) for part in key.split("\x01")[1:])
             kind = fields.get("t")
+            if kind == "covergroup":
+                ident = (os.path.normpath(fields["f"]), fields["h"])
+                covers[ident] = covers.get(ident, 0) + int(count)
+                continue
+            if kind == "user":
+                ident = (os.path.normpath(fields["f"]), "property " + fields["o"])
+                covers[ident] = covers.get(ident, 0) + int(count)
+                continue
             if kind not in ("line", "branch"):
                 sys.exit("coverage: unexpected point type in %s: %s" % (path, text.strip()))
             spans = set()
@@ -113,7 +124,7 @@ def read_points(path):
             ident = (os.path.normpath(fields["f"]), int(fields["l"]), fields.get("n"), kind, fields.get("o"))
             old = points.get(ident, (spans, 0))
             points[ident] = (old[0] | spans, old[1] + int(count))
-    return points
+    return points, covers
 
 
 def measure(points):
@@ -212,6 +223,36 @@ def is_rtl(name):
     return name.startswith("rtl/")
 
 
+class Cores:
+    """Counts the cores that builds and runs hold, so that together they never exceed the limit."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.condition = threading.Condition()
+
+    def hold(self, count, work, *args):
+        count = min(count, self.total)
+        with self.condition:
+            self.condition.wait_for(lambda: self.free >= count)
+            self.free -= count
+        try:
+            return work(*args)
+        finally:
+            with self.condition:
+                self.free += count
+                self.condition.notify_all()
+
+
+def read_reasons(path, what):
+    reasons = {}
+    for words in read_list(path) if path else []:
+        if len(words) < 2:
+            sys.exit("coverage: %s needs a name and a reason: %s" % (what, " ".join(words)))
+        reasons[words[0]] = " ".join(words[1:])
+    return reasons
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
@@ -219,11 +260,18 @@ def main():
     parser.add_argument("--top-list", help="top-level list: name seed [plusargs]")
     parser.add_argument("--top", default="tb_top")
     parser.add_argument("--top-files", nargs="*", default=[])
+    parser.add_argument("--top-param", action="append", default=[], help="NAME=VALUE of the top-level build")
+    parser.add_argument("--top-skip", help="top-level tests left out of coverage: name reason")
+    parser.add_argument("--cover-files", nargs="*", default=[], help="files whose cover points must all be hit")
+    parser.add_argument("--known", help="known failures: run name, reason")
+    parser.add_argument("--config", nargs="*", default=[], help="Verilator control files of every build")
     parser.add_argument("--rtl-list", required=True, help="file list of the full RTL")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
-    parser.add_argument("--builds", type=int, default=3)
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--cores", type=int, default=os.cpu_count() or 2,
+                        help="cores that builds and runs may hold at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of a unit build")
+    parser.add_argument("--top-build-jobs", type=int, default=6, help="compile jobs of the top-level build")
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
 
@@ -232,31 +280,58 @@ def main():
 
     # Tests by build
     tests = {}
-    for words in read_list(args.unit_list):
-        name, top, filelist, seed = words[:4]
-        tests.setdefault((top, (filelist,)), []).append((name, int(seed), words[4:]))
+    top_job = (args.top, tuple(args.top_files))
     if args.top_list:
         pcap_dir = os.path.join(args.build, "pcap")
         os.makedirs(pcap_dir, exist_ok=True)
+        skip = read_reasons(args.top_skip, "top-level leave-out")
+        names = set()
         for words in read_list(args.top_list):
             name, seed = words[:2]
+            names.add(name)
+            if name in skip:
+                print("left out  top_%s_s%s: %s" % (name, seed, skip[name]))
+                continue
             plusargs = ["+TEST=" + name]
             for word in words[2:]:
                 # Keep packet captures of this run inside the coverage build
                 if word.startswith("+PCAP="):
                     word = "+PCAP=" + os.path.join(pcap_dir, name)
+                # Verilator starts every variable without an initial value at random, not one module
+                elif word.startswith("@random_start="):
+                    word = "+verilator+rand+reset+2"
+                elif word.startswith("@"):
+                    sys.exit("coverage: unknown marker %s of %s in %s" % (word, name, args.top_list))
                 plusargs.append(word)
-            tests.setdefault((args.top, tuple(args.top_files)), []).append(
-                ("top_%s_s%s" % (name, seed), int(seed), plusargs))
+            tests.setdefault(top_job, []).append(("top_%s_s%s" % (name, seed), int(seed), plusargs))
+        for name in sorted(set(skip) - names):
+            sys.exit("coverage: %s names %s, which is not in %s" % (args.top_skip, name, args.top_list))
+    for words in read_list(args.unit_list):
+        name, top, filelist, seed = words[:4]
+        tests.setdefault((top, (filelist,)), []).append((name, int(seed), words[4:]))
+    known = read_reasons(args.known, "known failure")
 
     failures = []
+    notes = []
     dats = {}
     built = []
     start = time.time()
-    with cf.ThreadPoolExecutor(max_workers=args.builds) as builders, \
-            cf.ThreadPoolExecutor(max_workers=args.jobs) as runners:
+    cores = Cores(args.cores)
+    # One thread per build and per run: the cores they hold bound the work at any time.
+    with cf.ThreadPoolExecutor(max_workers=len(tests)) as builders, \
+            cf.ThreadPoolExecutor(max_workers=sum(len(rows) for rows in tests.values())) as runners:
         runs = []
-        for future in cf.as_completed([builders.submit(build, job, args.build) for job in tests]):
+        pending = []
+        for job in tests:
+            top_level = job == top_job
+            flags = list(args.config)
+            if top_level:
+                # Without inlining every module is its own class in its own files, so the
+                # compile spreads over the cores instead of waiting on one large file.
+                flags += ["-G" + param for param in args.top_param] + ["--coverage-user", "-fno-inline"]
+            jobs = args.top_build_jobs if top_level else args.build_jobs
+            pending.append(builders.submit(cores.hold, jobs, build, job, args.build, flags, jobs))
+        for future in cf.as_completed(pending):
             job, ok, binary, seconds, log = future.result()
             print("build %-40s %7.1f s  %s" % (job[0] + " " + " ".join(job[1]), seconds,
                                                "ok" if ok else "FAIL"), flush=True)
@@ -266,24 +341,29 @@ def main():
             built.append(job)
             seed_plusarg = reads_seed(files_of(job[1]))
             for name, seed, plusargs in tests[job]:
-                runs.append(runners.submit(run, (name, seed, plusargs, seed_plusarg), binary,
+                runs.append(runners.submit(cores.hold, 1, run, (name, seed, plusargs, seed_plusarg), binary,
                                            args.build, args.timeout))
         for future in cf.as_completed(runs):
             name, problem, dat, seconds, log = future.result()
-            print("run   %-40s %7.1f s  %s" % (name, seconds, problem or "pass"), flush=True)
-            if problem:
-                failures.append("%s: %s, log %s" % (name, problem, log))
+            if problem and name in known:
+                state = "KNOWN FAILURE, left out of the merge: " + known[name]
+                notes.append("%s: known failure, %s, left out of the merge" % (name, problem))
             else:
+                state = problem or "pass"
+            print("run   %-40s %7.1f s  %s" % (name, seconds, state), flush=True)
+            if problem and name not in known:
+                failures.append("%s: %s, log %s" % (name, problem, log))
+            elif not problem:
                 dats[name] = dat
     print("builds and runs took %.0f s" % (time.time() - start))
 
     # Per test
-    print("\n%-28s %16s %16s" % ("test (rtl/ only)", "lines", "branches"))
+    print("\n%-36s %16s %16s" % ("test (rtl/ only)", "lines", "branches"))
     for name in sorted(dats):
-        single = measure(read_points(dats[name]))
+        single = measure(read_points(dats[name])[0])
         apply_waivers(single, read_waivers(args.waivers))
         line_hit, line_all, branch_hit, branch_all = totals(single, is_rtl)
-        print("%-28s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d" % (
+        print("%-36s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d" % (
             name, percent(line_hit, line_all), line_hit, line_all,
             percent(branch_hit, branch_all), branch_hit, branch_all))
 
@@ -292,9 +372,10 @@ def main():
     if dats:
         subprocess.run(["verilator_coverage", "--write", merged] + [dats[n] for n in sorted(dats)],
                        check=True, stdout=subprocess.DEVNULL)
-        data = measure(read_points(merged))
+        points, covers = read_points(merged)
+        data = measure(points)
     else:
-        data = {}
+        data, covers = {}, {}
     waivers = read_waivers(args.waivers)
     waived = apply_waivers(data, waivers)
     for waiver in waivers:
@@ -317,6 +398,8 @@ def main():
             continue
         line_hit, line_all, branch_hit, branch_all = totals(data, lambda n: n == name)
         flag = "" if min(percent(line_hit, line_all), percent(branch_hit, branch_all)) >= args.minimum else "  <"
+        if flag:
+            failures.append("%s below %.0f%% of lines or branches" % (name, args.minimum))
         print("%-36s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d %3d %3d%s" % (
             name, percent(line_hit, line_all), line_hit, line_all,
             percent(branch_hit, branch_all), branch_hit, branch_all,
@@ -335,10 +418,23 @@ def main():
                 handle.write("%s:%d branch %s\n" % (name, line, arm))
     print("uncovered lines and arms: %s" % missed)
 
+    # Cover points
+    for cover_file in args.cover_files:
+        bins = sorted((name, count) for (where, name), count in covers.items() if where == cover_file)
+        print("\n%-60s %10s" % ("cover point of " + cover_file, "hits"))
+        for name, count in bins:
+            print("%-60s %10d%s" % (name, count, "" if count else "  <"))
+            if not count:
+                failures.append("cover point %s not hit" % name)
+        if not bins:
+            failures.append("no cover point of %s in the coverage data" % cover_file)
+
     if not line_all or percent(line_hit, line_all) < args.minimum:
         failures.append("line coverage below %.0f%%" % args.minimum)
     if not branch_all or percent(branch_hit, branch_all) < args.minimum:
         failures.append("branch coverage below %.0f%%" % args.minimum)
+    for note in notes:
+        print("NOTE: " + note)
     for failure in failures:
         print("FAIL: " + failure)
     sys.exit(1 if failures else 0)

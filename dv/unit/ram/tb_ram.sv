@@ -1,7 +1,7 @@
 // RAM wrapper shapes: flops, and each fakeregfile tiling in depth and width
 module tb_ram;
 
-  localparam int unsigned SHAPES = 7;
+  localparam int unsigned SHAPES = 10;
 
   logic clk = 1'b0;
 
@@ -25,6 +25,14 @@ module tb_ram;
     .clk(clk), .done(done[5]), .errors(errors[5]));
   tb_ram_shape #(.DEPTH(4096), .WIDTH(1),    .EXPECT_MACRO(0), .EXPECT_TILES(0))  u_limit (
     .clk(clk), .done(done[6]), .errors(errors[6]));
+
+  // Write masks
+  tb_ram_shape #(.DEPTH(64),   .WIDTH(48),   .EXPECT_MACRO(0), .EXPECT_TILES(0),
+                 .WRITE_MASK(1)) u_mask_flops (.clk(clk), .done(done[7]), .errors(errors[7]));
+  tb_ram_shape #(.DEPTH(256),  .WIDTH(100),  .EXPECT_MACRO(1), .EXPECT_TILES(4),
+                 .WRITE_MASK(1)) u_mask_rows (.clk(clk), .done(done[8]), .errors(errors[8]));
+  tb_ram_shape #(.DEPTH(32),   .WIDTH(150),  .EXPECT_MACRO(3), .EXPECT_TILES(4),
+                 .WRITE_MASK(1)) u_mask_32x46 (.clk(clk), .done(done[9]), .errors(errors[9]));
 
   initial begin
     int unsigned total;

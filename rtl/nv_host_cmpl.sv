@@ -34,7 +34,9 @@ module nv_host_cmpl
     output logic done_valid,
     output job_t done,
     output logic err_valid,
+    input  logic err_ready,
     output qpn_t err_qpn,
+    output logic err_send,  // the entry is a send, written with DMA_ERROR now or by its rewrite
 
     // AXI
     output logic cpl_ar_valid,
@@ -83,7 +85,8 @@ module nv_host_cmpl
   typedef enum logic [1:0] {
     CQ_OP_JOB = 2'd0,
     CQ_OP_SETUP = 2'd1,
-    CQ_OP_DOORBELL = 2'd2
+    CQ_OP_DOORBELL = 2'd2,
+    CQ_OP_REWRITE = 2'd3
   } cq_op_e;
 
   typedef struct packed {
@@ -110,6 +113,14 @@ module nv_host_cmpl
     len_t                   bytes;
     logic                   bytes_from_wqe;
   } trk_cqe_t;
+
+  // Per job fields the done stage needs, and the slot for a rewrite
+  typedef struct packed {
+    job_t                   job;
+    logic [SLOT_ADDR_W-1:0] slot_addr;
+    logic                   phase;
+    logic                   rewrite;
+  } trk_job_t;
 
   typedef struct packed {
     logic              err;
@@ -180,20 +191,32 @@ module nv_host_cmpl
     end
   end
 
+  // REWRITE
+  // An entry whose write failed is written once more, to the same slot and with DMA_ERROR,
+  // because software polls the slots in order and would wait on the hole for ever. The
+  // rewrite goes into the pipeline after register commands and ahead of new jobs.
+  logic                   rw_valid;
+  logic                   rw_due;  // a failed write waits at the done stage
+  job_t                   rw_job;
+  logic [SLOT_ADDR_W-1:0] rw_slot;
+  logic                   rw_phase;
+
   // S0: ADMIT AND READ CQ STATE
   logic            s0_cmd;
+  logic            s0_rewrite;
   logic            s0_job;
   logic            s0_valid;
   cqn_t            s0_cqn;
   logic [TRK_PW:0] inflight;  // admitted jobs not yet done
   logic            trk_free;
 
-  assign trk_free  = (32'(inflight) < TRK_DEPTH);
-  assign job_ready = init_done && !cmd_valid && trk_free;
-  assign s0_cmd    = cmd_valid && init_done;
-  assign s0_job    = job_valid && job_ready;
-  assign s0_valid  = s0_cmd || s0_job;
-  assign s0_cqn    = s0_cmd ? cmd_cqn : job.cqn;
+  assign trk_free   = (32'(inflight) < TRK_DEPTH);
+  assign job_ready  = init_done && !cmd_valid && trk_free && !rw_valid && !rw_due;
+  assign s0_cmd     = cmd_valid && init_done;
+  assign s0_rewrite = rw_valid && init_done && !cmd_valid && trk_free;
+  assign s0_job     = job_valid && job_ready;
+  assign s0_valid   = s0_cmd || s0_rewrite || s0_job;
+  assign s0_cqn     = s0_cmd ? cmd_cqn : s0_rewrite ? rw_job.cqn : job.cqn;
 
   logic                     s1_valid;
   cq_op_e                   s1_op;
@@ -203,6 +226,8 @@ module nv_host_cmpl
   logic   [SLOT_ADDR_W-1:0] s1_base;
   logic   [ RING_LOG_W-1:0] s1_size_log;
   idx_t                     s1_ci;
+  logic   [SLOT_ADDR_W-1:0] s1_rw_slot;
+  logic                     s1_rw_phase;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,11 +242,15 @@ module nv_host_cmpl
   always_ff @(posedge clk) begin
     if (s0_valid) begin
       s1_cqn      <= s0_cqn;
-      s1_job      <= job;
+      s1_job      <= s0_rewrite ? rw_job : job;
       s1_base     <= cmd_base;
       s1_size_log <= cmd_size_log;
       s1_ci       <= cmd_ci;
-      if (!s0_cmd) begin
+      s1_rw_slot  <= rw_slot;
+      s1_rw_phase <= rw_phase;
+      if (s0_rewrite) begin
+        s1_op <= CQ_OP_REWRITE;
+      end else if (!s0_cmd) begin
         s1_op <= CQ_OP_JOB;
       end else if (cmd_setup) begin
         s1_op <= CQ_OP_SETUP;
@@ -241,6 +270,7 @@ module nv_host_cmpl
   cq_state_t             s1_next;
   idx_t                  s1_mask;
   idx_t                  s1_used;
+  idx_t                  s1_pi_next;  // found beside the full check, not after it
   logic                  s1_full;
   logic                  s1_drop;
   logic                  s1_phase;
@@ -250,12 +280,13 @@ module nv_host_cmpl
   cq_stat_t              stat_wdata;
   cq_stat_t              stat_rdata;
 
-  assign s1_cur   = s1_fwd ? fwd_state : st_rdata;
-  assign s1_mask  = ~(IDX_W'({IDX_W{1'b1}}) << s1_cur.size_log);
-  assign s1_used  = s1_cur.pi - s1_cur.ci;
-  assign s1_full  = (s1_used > s1_mask);
-  assign s1_phase = !s1_cur.pi[s1_cur.size_log];
-  assign s1_drop  = (s1_op == CQ_OP_JOB) && s1_full;
+  assign s1_cur     = s1_fwd ? fwd_state : st_rdata;
+  assign s1_mask    = ~(IDX_W'({IDX_W{1'b1}}) << s1_cur.size_log);
+  assign s1_used    = s1_cur.pi - s1_cur.ci;
+  assign s1_pi_next = s1_cur.pi + 1'b1;
+  assign s1_full    = (s1_used > s1_mask);
+  assign s1_phase   = !s1_cur.pi[s1_cur.size_log];
+  assign s1_drop    = (s1_op == CQ_OP_JOB) && s1_full;
 
   always_comb begin
     s1_next = s1_cur;
@@ -270,11 +301,13 @@ module nv_host_cmpl
       CQ_OP_DOORBELL: begin
         s1_next.ci = s1_ci;
       end
+      CQ_OP_REWRITE: begin
+      end
       default: begin
         if (s1_full) begin
           s1_next.overrun = 1'b1;
         end else begin
-          s1_next.pi = s1_cur.pi + 1'b1;
+          s1_next.pi = s1_pi_next;
         end
       end
     endcase
@@ -326,6 +359,7 @@ module nv_host_cmpl
 
   // S2: SLOT ADDRESS AND TRACKER ALLOCATION
   logic                       s2_valid;
+  logic                       s2_rewrite;
   logic                       s2_drop;
   logic                       s2_phase;
   logic     [ SLOT_IDX_W-1:0] s2_slot;
@@ -338,22 +372,30 @@ module nv_host_cmpl
     if (!rst_n) begin
       s2_valid <= 1'b0;
     end else begin
-      s2_valid <= s1_valid && (s1_op == CQ_OP_JOB);
+      s2_valid <= s1_valid && ((s1_op == CQ_OP_JOB) || (s1_op == CQ_OP_REWRITE));
     end
   end
 
+  // A rewrite brings its slot address, which goes in as the base of slot 0
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_drop  <= s1_drop;
-      s2_phase <= s1_phase;
-      s2_slot  <= SLOT_IDX_W'(s1_cur.pi & s1_mask);
-      s2_base  <= s1_cur.base;
-      s2_job   <= s1_job;
+      s2_rewrite <= (s1_op == CQ_OP_REWRITE);
+      s2_drop    <= s1_drop;
+      s2_job     <= s1_job;
+      if (s1_op == CQ_OP_REWRITE) begin
+        s2_phase <= s1_rw_phase;
+        s2_slot  <= '0;
+        s2_base  <= s1_rw_slot;
+      end else begin
+        s2_phase <= s1_phase;
+        s2_slot  <= SLOT_IDX_W'(s1_cur.pi & s1_mask);
+        s2_base  <= s1_cur.base;
+      end
     end
   end
 
   always_comb begin
-    s2_cqe.slot_addr      = s2_base + SLOT_ADDR_W'(s2_slot);
+    s2_cqe.slot_addr      = s2_base | SLOT_ADDR_W'(s2_slot);  // base aligned to the ring
     s2_cqe.phase          = s2_phase;
     s2_cqe.qpn            = s2_job.qpn;
     s2_cqe.idx            = s2_job.idx;
@@ -371,7 +413,8 @@ module nv_host_cmpl
   logic                      dropped    [TRK_DEPTH];
   logic     [WQE_ADDR_W-1:0] line_rdata;
   trk_cqe_t                  cqe_rdata;
-  job_t                      job_rdata;
+  trk_job_t                  job_wdata;
+  trk_job_t                  job_rdata;
   trk_ptr_t                  ar_ptr;
   trk_ptr_t                  aw_ptr;
   trk_ptr_t                  head;
@@ -419,14 +462,21 @@ module nv_host_cmpl
       .rdata(cqe_rdata)
   );
 
+  assign job_wdata = '{
+          job: s2_job,
+          slot_addr: s2_cqe.slot_addr,
+          phase: s2_phase,
+          rewrite: s2_rewrite
+      };
+
   nv_ram_1r1w #(
       .DEPTH(TRK_DEPTH),
-      .WIDTH($bits(job_t))
+      .WIDTH($bits(trk_job_t))
   ) u_trk_job (
       .clk  (clk),
       .we   (s2_valid),
       .waddr(tail[TRK_AW-1:0]),
-      .wdata(s2_job),
+      .wdata(job_wdata),
       .re   (done_issue),
       .raddr(head[TRK_AW-1:0]),
       .rdata(job_rdata)
@@ -643,12 +693,18 @@ module nv_host_cmpl
   end
 
   // DONE
-  // A job with both a read and a write error counts two responses, so the
-  // next done waits one cycle for the second counter pulse.
+  // A failed job waits here until the QP pipeline takes its error, and a failed write also
+  // until the rewrite before it has gone in. The done of a failed write comes with its
+  // rewrite. A job with both a read and a write error counts two responses, so the next done
+  // waits one cycle for the second pulse.
   logic done_pending;
   logic done_drop;
   logic done_acked;
-  logic done_hold;
+  logic done_err;
+  logic done_wait;
+  logic done_retire;
+  logic done_free;
+  logic done_double;
   logic done_q_valid;
   logic done_q_read_err;
   logic done_q_write_err;
@@ -657,8 +713,13 @@ module nv_host_cmpl
   assign done_pending = (head != tail);
   assign done_drop    = dropped[head[TRK_AW-1:0]];
   assign done_acked   = (wr_acked != wr_retired);
-  assign done_hold    = done_q_valid && done_q_read_err && done_q_write_err;
-  assign done_issue   = done_pending && (done_drop || done_acked) && !done_hold;
+  assign rw_due       = done_q_valid && done_q_write_err && !job_rdata.rewrite;
+  assign done_err     = done_q_valid && !job_rdata.rewrite && (done_q_read_err || done_q_write_err);
+  assign done_wait    = rw_due && rw_valid;
+  assign done_retire  = done_q_valid && !done_wait && (!done_err || err_ready);
+  assign done_free    = !done_q_valid || done_retire;
+  assign done_double  = done_retire && done_q_read_err && done_q_write_err;
+  assign done_issue   = done_pending && (done_drop || done_acked) && done_free && !done_double;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -676,19 +737,42 @@ module nv_host_cmpl
       if (done_issue && !done_drop) begin
         wr_retired <= wr_retired + 1'b1;
       end
-      inflight         <= inflight + (TRK_PW + 1)'(s0_job) - (TRK_PW + 1)'(done_issue);
-      done_q_valid     <= done_issue;
-      done_q_read_err  <= done_issue && !done_drop && wr_read_err[wr_retired[TRK_AW-1:0]];
-      done_q_write_err <= done_issue && !done_drop && wr_resp_err[wr_retired[TRK_AW-1:0]];
-      extra_err        <= done_hold;
+      inflight <= inflight + (TRK_PW + 1)'(s0_job || s0_rewrite) - (TRK_PW + 1)'(done_issue);
+      if (done_free) begin
+        done_q_valid     <= done_issue;
+        done_q_read_err  <= done_issue && !done_drop && wr_read_err[wr_retired[TRK_AW-1:0]];
+        done_q_write_err <= done_issue && !done_drop && wr_resp_err[wr_retired[TRK_AW-1:0]];
+      end
+      extra_err <= done_double;
     end
   end
 
-  assign done_valid    = done_q_valid;
-  assign done          = job_rdata;
-  assign err_valid     = done_q_valid && (done_q_read_err || done_q_write_err);
-  assign err_qpn       = job_rdata.qpn;
-  assign cnt_axi_error = err_valid || extra_err;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rw_valid <= 1'b0;
+    end else if (done_retire && rw_due) begin
+      rw_valid <= 1'b1;
+    end else if (s0_rewrite) begin
+      rw_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_retire && rw_due) begin
+      rw_job        <= job_rdata.job;
+      rw_job.status <= ST_DMA_ERROR;
+      rw_slot       <= job_rdata.slot_addr;
+      rw_phase      <= job_rdata.phase;
+    end
+  end
+
+  // A failed send entry is written with DMA_ERROR, now or by its rewrite.
+  assign done_valid    = done_retire && !rw_due;
+  assign done          = job_rdata.job;
+  assign err_valid     = done_err && !done_wait;
+  assign err_qpn       = job_rdata.job.qpn;
+  assign err_send      = !job_rdata.job.is_recv;
+  assign cnt_axi_error = (done_retire && (done_q_read_err || done_q_write_err)) || extra_err;
 
 `ifndef SYNTHESIS
   // Register side
@@ -752,8 +836,11 @@ module nv_host_cmpl
   a_writes_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(trk_ptr_t'(wr_issued - wr_retired)) <= TRK_DEPTH);
-  a_err_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> done_valid);
+  a_err_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_valid && !err_ready |=> err_valid && $stable(
+      err_qpn
+  ));
   a_no_job_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s0_valid);
 `endif

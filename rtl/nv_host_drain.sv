@@ -41,8 +41,9 @@ module nv_host_drain
     S_FENCE,
     S_FENCE_GAP,
     S_FENCE_WAIT,
-    S_SQ,
     S_RQ,
+    S_RQ_JOBS,
+    S_SQ,
     S_JOBS,
     S_END
   } state_e;
@@ -138,11 +139,14 @@ module nv_host_drain
         S_FENCE_GAP: state <= S_FENCE_WAIT;
         S_FENCE_WAIT: begin
           if (pl_fence_done && gen_fence_done && fetch_fence_done) begin
-            state <= S_SQ;
+            state <= S_RQ;
           end
         end
-        S_SQ: if (op_ready) state <= S_RQ;
-        S_RQ: if (op_ready) state <= S_JOBS;
+        // Send completions queued before the drain finish first, so that an error one of
+        // them takes is known before the drain picks the status of the oldest send entry.
+        S_RQ: if (op_ready) state <= S_RQ_JOBS;
+        S_RQ_JOBS: if (jobs_done) state <= S_SQ;
+        S_SQ: if (op_ready) state <= S_JOBS;
         S_JOBS: if (jobs_done) state <= S_END;
         S_END: if (op_ready) state <= S_IDLE;
         default: state <= S_IDLE;
@@ -157,7 +161,8 @@ module nv_host_drain
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_mark_valid |-> busy && (flush_mark_qpn == op_qpn));
   a_jobs_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) jobs_done |-> (state == S_JOBS));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    jobs_done |-> (state == S_RQ_JOBS) || (state == S_JOBS));
   a_fence_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) fence_req |=> !fence_req);
 `endif

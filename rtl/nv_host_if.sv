@@ -208,6 +208,8 @@ module nv_host_if
   logic                                 flush_mark_valid;
   qpn_t                                 flush_mark_qpn;
   logic                                 cmpl_err_valid;
+  logic                                 cmpl_err_ready;
+  logic                                 cmpl_err_send;
   qpn_t                                 cmpl_err_qpn;
   logic                                 fetch_err_valid;
   logic                                 fetch_err_ready;
@@ -266,7 +268,9 @@ module nv_host_if
       .gen_err_valid   (gen_dma_err_valid),
       .gen_err_qpn     (gen_dma_err.qpn),
       .cmpl_err_valid  (cmpl_err_valid),
+      .cmpl_err_ready  (cmpl_err_ready),
       .cmpl_err_qpn    (cmpl_err_qpn),
+      .cmpl_err_send   (cmpl_err_send),
       .fetch_err_valid (fetch_err_valid),
       .fetch_err_ready (fetch_err_ready),
       .fetch_err_qpn   (fetch_err_qpn),
@@ -503,7 +507,9 @@ module nv_host_if
       .done_valid     (cpl_done_valid),
       .done           (cpl_done),
       .err_valid      (cmpl_err_valid),
+      .err_ready      (cmpl_err_ready),
       .err_qpn        (cmpl_err_qpn),
+      .err_send       (cmpl_err_send),
       .cpl_ar_valid   (cpl_ar_valid),
       .cpl_ar_ready   (cpl_ar_ready),
       .cpl_ar         (cpl_ar),

@@ -112,7 +112,7 @@ package nv_host_pkg;
     OP_RQ_DB       = 4'd4,
     OP_OPEN_DONE   = 4'd5,
     OP_ERROR       = 4'd6,
-    OP_FETCH_ERROR = 4'd7,
+    OP_SEND_ERROR  = 4'd7,   // a send completion was written with DMA_ERROR
     OP_SEND_DONE   = 4'd8,
     OP_RECV_DONE   = 4'd9,
     OP_FETCH       = 4'd10,

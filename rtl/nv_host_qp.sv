@@ -44,7 +44,9 @@ module nv_host_qp
     input  logic gen_err_valid,
     input  qpn_t gen_err_qpn,
     input  logic cmpl_err_valid,
+    output logic cmpl_err_ready,
     input  qpn_t cmpl_err_qpn,
+    input  logic cmpl_err_send,
     input  logic fetch_err_valid,
     output logic fetch_err_ready,
     input  qpn_t fetch_err_qpn,
@@ -109,6 +111,7 @@ module nv_host_qp
     cqn_t         recv_cq;
     nv_qp_state_e state;
     nv_status_e   cause;    // drain cause, OK for qp_reset
+    logic         sq_noted; // a send completion already carries the error
     logic         listed;   // on the work list or being fetched
     logic         rq_turn;
     idx_t         sq_pi;
@@ -144,40 +147,50 @@ module nv_host_qp
   endfunction
 
   // Next burst of one queue, bounded by posted entries, free cache slots, the ring end and
-  // the 4 KB page
+  // the 4 KB page. The bounds are compared with each other at once, and the next fetch index
+  // and the beat count are worked out for each bound and picked, not added after the pick.
+  // The posted count is compared uncapped, because where that differs from the capped count
+  // the free slots are the same number.
+  function automatic burst_beats_t beats_of(input logic odd, input logic [SLOT_CNT_W-1:0] count);
+    return BURST_BEAT_W'((SLOT_CNT_W'(odd) + count + 1'b1) >> 1);
+  endfunction
+
   function automatic plan_t plan_fetch(input ring_base_t base, input ring_log_t log2,
                                        input idx_t pi, input idx_t fi, input idx_t ci);
     plan_t                      plan;
     idx_t                       avail;
     idx_t                       used;
     logic      [SLOT_CNT_W-1:0] room;
-    logic      [SLOT_CNT_W-1:0] avail_cap;
     ring_log_t                  wrap_log;
+    idx_t                       wrap_mask;
     logic      [    WRAP_W-1:0] wrap;
     logic      [SLOT_CNT_W-1:0] count;
     idx_t                       pos;  // line of the first entry in the ring
     avail     = pi - fi;
     used      = fi - ci;
     room      = (used < IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(used) : '0;
-    avail_cap = (avail >= IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) : SLOT_CNT_W'(avail);
     wrap_log  = (log2 > PAGE_LOG) ? PAGE_LOG : log2;
-    wrap      = WRAP_W'((IDX_W'(1) << wrap_log) - (fi & ((IDX_W'(1) << wrap_log) - 1'b1)));
-    count     = (avail_cap < room) ? avail_cap : room;
-    if (WRAP_W'(count) > wrap) begin
-      count = SLOT_CNT_W'(wrap);
+    wrap_mask = (IDX_W'(1) << wrap_log) - 1'b1;
+    wrap      = WRAP_W'(~fi & wrap_mask) + 1'b1;
+    if ((avail <= IDX_W'(room)) && (avail <= IDX_W'(wrap))) begin
+      count        = SLOT_CNT_W'(avail);
+      plan.beats   = beats_of(fi[0], SLOT_CNT_W'(avail));
+      plan.next_fi = pi;
+    end else if (WRAP_W'(room) <= wrap) begin
+      count        = room;
+      plan.beats   = beats_of(fi[0], room);
+      plan.next_fi = ci + IDX_W'(SLOTS);
+    end else begin
+      count        = SLOT_CNT_W'(wrap);
+      plan.beats   = beats_of(fi[0], SLOT_CNT_W'(wrap));
+      plan.next_fi = (fi | wrap_mask) + 1'b1;
     end
     pos          = (fi & IDX_W'(ring_size(log2) - 1'b1)) >> 1;
-    plan.can     = (avail != '0) && (room != '0);
-    plan.more    = (avail != IDX_W'(count)) && (room != count);
+    plan.can     = (pi != fi) && (room != '0);
+    plan.more    = (IDX_W'(wrap) < avail) && (WRAP_W'(room) > wrap);
     plan.entries = BURST_ENTRY_W'(count);
-    plan.beats   = BURST_BEAT_W'((SLOT_CNT_W'(fi[0]) + count + 1'b1) >> 1);
-    plan.next_fi = fi + IDX_W'(count);
     plan.addr    = {base, {BEAT_LOG{1'b0}}} | (addr_t'(pos) << BEAT_LOG);
     return plan;
-  endfunction
-
-  function automatic logic fetchable(input idx_t pi, input idx_t fi, input idx_t ci);
-    return (pi != fi) && (idx_t'(fi - ci) < IDX_W'(SLOTS));
   endfunction
 
   function automatic logic live_state(input nv_qp_state_e state);
@@ -249,7 +262,9 @@ module nv_host_qp
       .gen_err_valid   (gen_err_valid),
       .gen_err_qpn     (gen_err_qpn),
       .cmpl_err_valid  (cmpl_err_valid),
+      .cmpl_err_ready  (cmpl_err_ready),
       .cmpl_err_qpn    (cmpl_err_qpn),
+      .cmpl_err_send   (cmpl_err_send),
       .fetch_err_valid (fetch_err_valid),
       .fetch_err_ready (fetch_err_ready),
       .fetch_err_qpn   (fetch_err_qpn),
@@ -407,6 +422,35 @@ module nv_host_qp
   assign pick_rq = rq_plan.can && (!sq_plan.can || cur.rq_turn);
   assign pick    = pick_rq ? rq_plan : sq_plan;
 
+  // WORK LIST ENTRY
+  // Whether a doorbell or a completion makes a QP fetchable is found from the stored word and
+  // the operation's index side by side, not from the updated word, to keep it off the long path.
+  logic sq_db_ok;
+  logic rq_db_ok;
+  logic sq_posted;
+  logic rq_posted;
+  logic sq_room;
+  logic rq_room;
+  logic relist;
+
+  assign sq_db_ok  = db_ok(cur.sq_log, s1_op.idx, cur.sq_pi, cur.sq_ci);
+  assign rq_db_ok  = db_ok(cur.rq_log, s1_op.idx, cur.rq_pi, cur.rq_ci);
+  assign sq_posted = ((s1_op.kind == OP_SQ_DB) && sq_db_ok) ? (s1_op.idx != cur.sq_fi) :
+                     (cur.sq_pi != cur.sq_fi);
+  assign rq_posted = ((s1_op.kind == OP_RQ_DB) && rq_db_ok) ? (s1_op.idx != cur.rq_fi) :
+                     (cur.rq_pi != cur.rq_fi);
+  assign sq_room   = (s1_op.kind == OP_SEND_DONE) ?
+                     (idx_t'(cur.sq_fi - s1_op.idx) < IDX_W'(SLOTS)) :
+                     (idx_t'(cur.sq_fi - cur.sq_ci) < IDX_W'(SLOTS));
+  assign rq_room   = (s1_op.kind == OP_RECV_DONE) ?
+                     (idx_t'(cur.rq_fi - s1_op.idx - 1'b1) < IDX_W'(SLOTS)) :
+                     (idx_t'(cur.rq_fi - cur.rq_ci) < IDX_W'(SLOTS));
+  assign relist    = ((s1_op.kind == OP_SQ_DB) || (s1_op.kind == OP_RQ_DB) ||
+                      (s1_op.kind == OP_SEND_DONE) || (s1_op.kind == OP_RECV_DONE)) &&
+                     (cur.state == QPS_READY) && !cur.listed &&
+                     !((s1_op.kind == OP_RECV_DONE) && (s1_op.status == ST_DMA_ERROR)) &&
+                     ((sq_posted && sq_room) || (rq_posted && rq_room));
+
   always_comb begin
     logic ready;
     logic live;
@@ -451,14 +495,15 @@ module nv_host_qp
           nxt.send_cq = setup.send_cq;
           nxt.recv_cq = setup.recv_cq;
           nxt.state   = QPS_READY;
-          nxt.cause   = ST_OK;
-          nxt.rq_turn = 1'b0;
-          nxt.sq_pi   = '0;
-          nxt.sq_fi   = '0;
-          nxt.sq_ci   = '0;
-          nxt.rq_pi   = '0;
-          nxt.rq_fi   = '0;
-          nxt.rq_ci   = '0;
+          nxt.cause    = ST_OK;
+          nxt.sq_noted = 1'b0;
+          nxt.rq_turn  = 1'b0;
+          nxt.sq_pi    = '0;
+          nxt.sq_fi    = '0;
+          nxt.sq_ci    = '0;
+          nxt.rq_pi    = '0;
+          nxt.rq_fi    = '0;
+          nxt.rq_ci    = '0;
           n_we        = 1'b1;
           n_flag_we   = 1'b1;
           n_ev        = 1'b1;
@@ -490,12 +535,12 @@ module nv_host_qp
       OP_SQ_DB, OP_RQ_DB: begin
         n_rsp = 1'b1;
         if (s1_op.kind == OP_SQ_DB) begin
-          n_ok = ready && db_ok(cur.sq_log, s1_op.idx, cur.sq_pi, cur.sq_ci);
+          n_ok = ready && sq_db_ok;
           if (n_ok) begin
             nxt.sq_pi = s1_op.idx;
           end
         end else begin
-          n_ok = ready && db_ok(cur.rq_log, s1_op.idx, cur.rq_pi, cur.rq_ci);
+          n_ok = ready && rq_db_ok;
           if (n_ok) begin
             nxt.rq_pi = s1_op.idx;
           end
@@ -509,10 +554,14 @@ module nv_host_qp
         n_parser_bit = 1'b1;
       end
 
-      OP_ERROR, OP_FETCH_ERROR: begin
+      OP_ERROR, OP_SEND_ERROR: begin
         if (ready) begin
           to_drain  = 1'b1;
           nxt.cause = s1_op.status;
+        end
+        if (live && (s1_op.kind == OP_SEND_ERROR)) begin
+          nxt.sq_noted = 1'b1;
+          n_we         = 1'b1;
         end
       end
 
@@ -581,23 +630,24 @@ module nv_host_qp
         n_rcv = 1'b1;
       end
 
+      // Both drain ranges are pushed even when empty, because each carries a mark.
       OP_DRAIN_SQ: begin
         span                  = cur.sq_pi - cur.sq_ci;
-        n_range               = (span != '0);
+        n_range               = 1'b1;
         n_range_data.kind     = RG_DRAIN_SEND;
         n_range_data.cqn      = cur.send_cq;
         n_range_data.base     = cur.sq_base;
         n_range_data.ring_log = cur.sq_log;
         n_range_data.first    = cur.sq_ci;
         n_range_data.count    = span;
-        n_range_data.status   = (cur.cause == ST_OK) ? ST_FLUSHED : cur.cause;
+        n_range_data.status   = (cur.cause == ST_OK) || cur.sq_noted ? ST_FLUSHED : cur.cause;
+        n_range_data.mark     = 1'b1;
         nxt.sq_fi             = cur.sq_pi;
         nxt.sq_ci             = cur.sq_pi;
         n_we                  = 1'b1;
       end
 
       OP_DRAIN_RQ: begin
-        // Always pushed, even when empty, because it carries the drain's mark.
         span                  = cur.rq_pi - cur.rq_ci;
         n_range               = 1'b1;
         n_range_data.kind     = RG_DRAIN_RECV;
@@ -630,15 +680,10 @@ module nv_host_qp
       n_drain   = 1'b1;
     end
 
-    // Freed cache slots or new entries put the QP on the work list
-    if ((s1_op.kind == OP_SQ_DB) || (s1_op.kind == OP_RQ_DB) || (s1_op.kind == OP_SEND_DONE) ||
-        (s1_op.kind == OP_RECV_DONE)) begin
-      if ((nxt.state == QPS_READY) && !cur.listed) begin
-        n_work = fetchable(nxt.sq_pi, nxt.sq_fi, nxt.sq_ci) ||
-            fetchable(nxt.rq_pi, nxt.rq_fi, nxt.rq_ci);
-        nxt.listed = n_work;
-        n_we = n_we || n_work;
-      end
+    if (relist) begin
+      nxt.listed = 1'b1;
+      n_work     = 1'b1;
+      n_we       = 1'b1;
     end
   end
 
@@ -679,7 +724,8 @@ module nv_host_qp
       rcv_init_valid   <= s1_valid && n_rcv;
       drain_push_valid <= s1_valid && n_drain;
       work_push        <= s1_valid && n_work;
-      fetch_err_done   <= s1_valid && (s1_op.kind == OP_FETCH_ERROR);
+      fetch_err_done   <= s1_valid && (s1_op.qpn == fetch_err_qpn) &&
+                          ((s1_op.kind == OP_ERROR) || (s1_op.kind == OP_SEND_ERROR));
       cnt_db_ignored   <= s1_valid && n_db_ignored;
       cnt_cmd_refused  <= s1_valid && n_refused;
     end

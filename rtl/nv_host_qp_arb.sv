@@ -1,4 +1,4 @@
-// Request intake of the QP pipeline: error queues, work list and one grant a cycle
+// Request intake of the QP pipeline: error port, work list and one grant a cycle
 module nv_host_qp_arb
   import nv_pkg::*;
   import nv_host_pkg::*;
@@ -27,7 +27,9 @@ module nv_host_qp_arb
     input  logic         gen_err_valid,
     input  qpn_t         gen_err_qpn,
     input  logic         cmpl_err_valid,
+    output logic         cmpl_err_ready,
     input  qpn_t         cmpl_err_qpn,
+    input  logic         cmpl_err_send,
     input  logic         fetch_err_valid,
     output logic         fetch_err_ready,
     input  qpn_t         fetch_err_qpn,
@@ -50,73 +52,27 @@ module nv_host_qp_arb
     output nv_qp_op_t op
 );
 
-  localparam int unsigned ERR_DEPTH = 8;
-
-  // ERROR PULSE QUEUES
-  // The generator and the completion writer report errors without a ready, so the pulses wait
-  // here. Errors are granted first; only a run of more than eight distinct QPs fills a queue.
-  logic gen_q_valid;
-  logic gen_q_ready;
-  qpn_t gen_q_qpn;
-  logic gen_q_push;
-  qpn_t gen_last;
-  logic [$clog2(ERR_DEPTH+1)-1:0] gen_q_count;
-  logic cmpl_q_valid;
-  logic cmpl_q_ready;
-  qpn_t cmpl_q_qpn;
-  logic cmpl_q_push;
-  qpn_t cmpl_last;
-  logic [$clog2(ERR_DEPTH+1)-1:0] cmpl_q_count;
-  logic gen_q_in_ready;
-  logic cmpl_q_in_ready;
-
-  // A pulse for the QP that was pushed last and is still queued adds nothing.
-  assign gen_q_push  = gen_err_valid && !((gen_q_count != '0) && (gen_err_qpn == gen_last));
-  assign cmpl_q_push = cmpl_err_valid && !((cmpl_q_count != '0) && (cmpl_err_qpn == cmpl_last));
+  // ERROR PORT
+  // Errors take the pipeline ahead of every other request, so they cannot pile up here
+  // however many QPs fail at once. Generator pulses have no ready and are registered. The
+  // completion writer and the fetch hold their errors while a pulse is taken.
+  logic gen_held;
+  qpn_t gen_held_qpn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_last  <= '0;
-      cmpl_last <= '0;
+      gen_held <= 1'b0;
     end else begin
-      if (gen_q_push) begin
-        gen_last <= gen_err_qpn;
-      end
-      if (cmpl_q_push) begin
-        cmpl_last <= cmpl_err_qpn;
-      end
+      gen_held <= gen_err_valid;
     end
   end
 
-  nv_fifo #(
-      .T    (qpn_t),
-      .DEPTH(ERR_DEPTH)
-  ) u_gen_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (gen_q_push),
-      .in_ready (gen_q_in_ready),
-      .in_data  (gen_err_qpn),
-      .out_valid(gen_q_valid),
-      .out_ready(gen_q_ready),
-      .out_data (gen_q_qpn),
-      .count    (gen_q_count)
-  );
+  always_ff @(posedge clk) begin
+    gen_held_qpn <= gen_err_qpn;
+  end
 
-  nv_fifo #(
-      .T    (qpn_t),
-      .DEPTH(ERR_DEPTH)
-  ) u_cmpl_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmpl_q_push),
-      .in_ready (cmpl_q_in_ready),
-      .in_data  (cmpl_err_qpn),
-      .out_valid(cmpl_q_valid),
-      .out_ready(cmpl_q_ready),
-      .out_data (cmpl_q_qpn),
-      .count    (cmpl_q_count)
-  );
+  assign cmpl_err_ready  = sweep_done && !gen_held;
+  assign fetch_err_ready = cmpl_err_ready && !cmpl_err_valid;
 
   // WORK LIST
   logic work_valid;
@@ -144,17 +100,13 @@ module nv_host_qp_arb
   );
 
   // ARBITRATION
-  logic e_gen;
-  logic e_cmpl;
-  logic e_ferr;
+  logic e_err;
   logic e_drain;
   logic e_cmd;
   logic e_cq;
   logic e_rcq;
   logic e_fetch;
-  logic g_gen;
-  logic g_cmpl;
-  logic g_ferr;
+  logic g_err;
   logic g_drain;
   logic g_cmd;
   logic g_cq;
@@ -165,26 +117,22 @@ module nv_host_qp_arb
 
   assign cq_is_mark = (cq_req.kind == CR_FLUSH_MARK);
 
-  assign e_gen = sweep_done && gen_q_valid;
-  assign e_cmpl = sweep_done && cmpl_q_valid;
-  assign e_ferr = sweep_done && fetch_err_valid;
+  assign e_err = sweep_done && (gen_held || cmpl_err_valid || fetch_err_valid);
   assign e_drain = sweep_done && drain_op_valid &&
                    ((drain_op == DR_START) ? ev_ok :
                     ((drain_op == DR_SQ) || (drain_op == DR_RQ)) ? range_ok : 1'b1);
   assign e_cmd = sweep_done && cmd_valid && ((cmd.kind == HC_OPEN) ? ev_ok : 1'b1);
   assign e_cq    = sweep_done && cq_req_valid && !cq_is_mark &&
                    ((cq_req.kind == CR_SEND_DONE) ? range_ok : 1'b1);
-  assign e_rcq = sweep_done && rcq_req_valid && range_ok;
+  assign e_rcq   = sweep_done && rcq_req_valid && range_ok;
   assign e_fetch = sweep_done && work_valid && fetch_credit;
 
   always_comb begin
     logic rare;
-    g_gen   = e_gen;
-    g_cmpl  = e_cmpl && !e_gen;
-    g_ferr  = e_ferr && !e_gen && !e_cmpl;
-    g_drain = e_drain && !e_gen && !e_cmpl && !e_ferr;
-    g_cmd   = e_cmd && !e_gen && !e_cmpl && !e_ferr && !e_drain;
-    rare    = e_gen || e_cmpl || e_ferr || e_drain || e_cmd;
+    g_err   = e_err;
+    g_drain = e_drain && !e_err;
+    g_cmd   = e_cmd && !e_err && !e_drain;
+    rare    = e_err || e_drain || e_cmd;
     g_cq    = 1'b0;
     g_rcq   = 1'b0;
     g_fetch = 1'b0;
@@ -221,9 +169,6 @@ module nv_host_qp_arb
     end
   end
 
-  assign gen_q_ready      = g_gen;
-  assign cmpl_q_ready     = g_cmpl;
-  assign fetch_err_ready  = g_ferr;
   assign drain_op_ready   = g_drain;
   assign cmd_ready        = g_cmd;
   assign cq_req_ready     = cq_is_mark || g_cq;
@@ -237,16 +182,19 @@ module nv_host_qp_arb
   always_comb begin
     op        = '0;
     op.status = ST_DMA_ERROR;
-    op_valid  = g_gen || g_cmpl || g_ferr || g_drain || g_cmd || g_cq || g_rcq || g_fetch;
-    if (g_gen) begin
+    op_valid  = g_err || g_drain || g_cmd || g_cq || g_rcq || g_fetch;
+    if (g_err) begin
       op.kind = OP_ERROR;
-      op.qpn  = gen_q_qpn;
-    end else if (g_cmpl) begin
-      op.kind = OP_ERROR;
-      op.qpn  = cmpl_q_qpn;
-    end else if (g_ferr) begin
-      op.kind = OP_FETCH_ERROR;
-      op.qpn  = fetch_err_qpn;
+      if (gen_held) begin
+        op.qpn = gen_held_qpn;
+      end else if (cmpl_err_valid) begin
+        op.qpn = cmpl_err_qpn;
+        if (cmpl_err_send) begin
+          op.kind = OP_SEND_ERROR;
+        end
+      end else begin
+        op.qpn = fetch_err_qpn;
+      end
     end else if (g_drain) begin
       op.qpn = drain_qpn;
       unique case (drain_op)
@@ -291,12 +239,15 @@ module nv_host_qp_arb
 `ifndef SYNTHESIS
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {g_gen, g_cmpl, g_ferr, g_drain, g_cmd, g_cq, g_rcq, g_fetch}
+      {g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}
   ));
-  a_err_fifo_gen :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_q_push |-> gen_q_in_ready);
-  a_err_fifo_cmpl :
-  assert property (@(posedge clk) disable iff (!rst_n) cmpl_q_push |-> cmpl_q_in_ready);
+  a_pulse_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_held |-> g_err);
+  a_cmpl_err_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmpl_err_valid && !cmpl_err_ready |=> cmpl_err_valid && $stable(
+      cmpl_err_qpn
+  ));
   a_work_room :
   assert property (@(posedge clk) disable iff (!rst_n) work_push |-> work_in_ready);
   a_cmd_stable :

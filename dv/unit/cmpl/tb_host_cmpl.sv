@@ -44,7 +44,9 @@ module tb_host_cmpl;
   logic         done_valid;
   nv_cpl_job_t  done;
   logic         err_valid;
+  logic         err_ready;
   qpn_t         err_qpn;
+  logic         err_send;
   logic         cpl_ar_valid;
   logic         cpl_ar_ready = 1'b0;
   nv_axi_a_t    cpl_ar;
@@ -83,7 +85,9 @@ module tb_host_cmpl;
       .done_valid     (done_valid),
       .done           (done),
       .err_valid      (err_valid),
+      .err_ready      (err_ready),
       .err_qpn        (err_qpn),
+      .err_send       (err_send),
       .cpl_ar_valid   (cpl_ar_valid),
       .cpl_ar_ready   (cpl_ar_ready),
       .cpl_ar         (cpl_ar),
@@ -112,6 +116,7 @@ module tb_host_cmpl;
   int pct_b_valid = 80;
   int pct_read_err = 3;
   int pct_write_err = 3;
+  int pct_err_ready = 50;
   int pct_consume = 30;
   int lat_min = 4;
   int lat_max = 60;
@@ -166,6 +171,9 @@ module tb_host_cmpl;
   bit                 rec_werr            [MAX_JOBS];
   bit                 rec_acked           [MAX_JOBS];
   bit                 rec_done            [MAX_JOBS];
+  bit                 rec_rewrite         [MAX_JOBS];  // rewrite of a failed write
+  int                 rewrite_next = MAX_JOBS / 2;  // records of rewrites
+  int                 rewrites = 0;
   int                 jobs_made = 0;
   int                 jobs_taken = 0;
   int                 jobs_done = 0;
@@ -380,25 +388,61 @@ module tb_host_cmpl;
   end
 
   // DONE AND COUNTERS
+  // The error intake takes a failed job's QP in some cycles only.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_ready <= 1'b0;
+    else err_ready <= ($urandom_range(99, 0) < pct_err_ready);
+  end
+
   always @(posedge clk) begin
     int n;
     if (rst_n) begin
       if (cnt_overrun) seen_overruns++;
       if (cnt_axi_error) seen_axi_errors++;
-      if (err_valid && !done_valid) fail("err without done");
-      if (done_valid) begin
+      if (err_valid && !err_ready && done_valid) fail("done while its error waits");
+      // A failed write retires with its error and no done; its rewrite brings the done
+      if (done_valid || (err_valid && err_ready)) begin
         if (exp_done_q.size() == 0) begin
           fail("done with no job outstanding");
         end else begin
+          bit failed_write;
           n = exp_done_q.pop_front();
+          failed_write = !rec_drop[n] && !rec_rewrite[n] && rec_werr[n];
+          if (done_valid == failed_write) begin
+            fail($sformatf("done_valid %0b for job %0d, whose write failed: %0b", done_valid, n,
+                           failed_write));
+          end
           if (done !== rec_job[n]) fail($sformatf("done for job %0d differs", n));
           if (!rec_drop[n] && !rec_acked[n]) fail($sformatf("done for job %0d before its B", n));
-          if (err_valid !== (!rec_drop[n] && (rec_rerr[n] || rec_werr[n]))) begin
+          if (err_valid !== (!rec_drop[n] && !rec_rewrite[n] && (rec_rerr[n] || rec_werr[n])))
             fail($sformatf("err_valid %0b for job %0d", err_valid, n));
-          end
           if (err_valid && err_qpn !== rec_job[n].qpn) fail("err_qpn");
-          rec_done[n] = 1'b1;
-          jobs_done++;
+          if (err_valid && err_send !== !rec_job[n].is_recv)
+            fail($sformatf("err_send %0b for job %0d", err_send, n));
+          if (failed_write) begin
+            automatic int m = rewrite_next++;
+            automatic int c = cq_index(rec_job[n].cqn);
+            rec_job[m] = rec_job[n];
+            rec_job[m].status = ST_DMA_ERROR;
+            rec_wrid[m] = rec_wrid[n];
+            rec_len[m] = rec_len[n];
+            rec_slot[m] = rec_slot[n];
+            rec_phase[m] = rec_phase[n];
+            rec_drop[m] = 1'b0;
+            rec_rewrite[m] = 1'b1;
+            rec_rerr[m] = 1'b0;
+            rec_werr[m] = 1'b0;
+            rec_acked[m] = 1'b0;
+            rec_done[m] = 1'b0;
+            exp_read_q.push_back(m);
+            exp_write_q.push_back(m);
+            exp_done_q.push_back(m);
+            foreach (ring_q[c][i]) if (ring_q[c][i] == n) ring_q[c][i] = m;
+            rewrites++;
+          end else begin
+            rec_done[n] = 1'b1;
+            jobs_done++;
+          end
         end
       end
     end
@@ -662,6 +706,7 @@ module tb_host_cmpl;
     pct_b_valid = 100;
     pct_read_err = 0;
     pct_write_err = 0;
+    pct_err_ready = 100;
     lat_min = 40;
     lat_max = 40;
     pct_job = 100;
@@ -698,12 +743,13 @@ module tb_host_cmpl;
     if (seen_axi_errors != exp_axi_errors) begin
       fail($sformatf("AXI error pulses %0d, expected %0d", seen_axi_errors, exp_axi_errors));
     end
-    if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0) begin
-      fail("stimulus missed drops, wraps or errors");
+    if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0 || rewrites == 0) begin
+      fail("stimulus missed drops, wraps, errors or rewrites");
     end
+    if (rewrite_next >= MAX_JOBS) fail("rewrite records overflow");
     $display(
-        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, reads %0d, writes %0d",
-        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, reads_taken, writes_taken);
+        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, rewrites %0d, reads %0d, writes %0d",
+        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, rewrites, reads_taken, writes_taken);
     if (errors == 0) begin
       $display("PASS");
     end else begin

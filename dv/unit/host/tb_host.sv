@@ -347,6 +347,10 @@ module tb_host;
   int sq_polled[NQP];
   int rq_polled[NQP];
   wqe_t sq_posted[NQP][$];  // posted and not yet given a completion
+  bit sq_bad[NQP];  // every wr_id read of the SQ ring fails
+  int send_fail_idx[NQP];  // the wr_id read of this send index fails, or -1
+  int send_rewrite_idx[NQP];  // the completion write of this send index fails once, or -1
+  bit sq_noted[NQP];  // a send completion of this open carries DMA_ERROR
   wqe_t rq_posted[NQP][$];
   cpl_t exp_send[NQP][$];  // completions owed, in ring order
   cpl_t exp_recv[NQP][$];
@@ -378,6 +382,10 @@ module tb_host;
       rq_pi[q]     = 0;
       sq_polled[q] = 0;
       rq_polled[q] = 0;
+      sq_bad[q] = 1'b0;
+      send_fail_idx[q] = -1;
+      send_rewrite_idx[q] = -1;
+      sq_noted[q] = 1'b0;
       sq_posted[q].delete();
       rq_posted[q].delete();
       exp_send[q].delete();
@@ -408,9 +416,10 @@ module tb_host;
     exp_recv[q].push_back(c);
   endfunction
 
-  // Remaining work of a drained QP: the cause for the oldest send, FLUSHED for the rest
+  // Remaining work of a drained QP: the cause for the oldest send, FLUSHED for the rest. The
+  // cause is left out when a send completion of the QP already carried the error.
   function automatic void expect_drain(int q);
-    bit first = 1'b1;
+    bit first = !sq_noted[q];
     while (sq_posted[q].size() != 0) begin
       automatic wqe_t w = sq_posted[q].pop_front();
       expect_send(q, w, (first && qp_cause[q] != 0) ? qp_cause[q] : ST_FLUSHED_I);
@@ -562,6 +571,7 @@ module tb_host;
     rq_polled[q] = 0;
     qp_cause[q]  = 0;
     qp_state[q]  = Q_READY;
+    sq_noted[q]  = 1'b0;
     qp_cmd(q, 1, 1'b1);
   endtask
 
@@ -689,6 +699,18 @@ module tb_host;
       return;
     end
     c = recv ? exp_recv[q].pop_front() : exp_send[q].pop_front();
+    // A failed wr_id read leaves wr_id and the send length at zero
+    if (!recv && (sq_bad[q] || c.idx == send_fail_idx[q])) begin
+      c.wr_id  = 0;
+      c.bytes  = 0;
+      c.status = ST_DMA_I;
+      if (c.idx == send_fail_idx[q]) send_fail_idx[q] = -1;
+    end
+    // A failed completion write is written again with DMA_ERROR
+    if (!recv && c.idx == send_rewrite_idx[q]) begin
+      c.status = ST_DMA_I;
+      send_rewrite_idx[q] = -1;
+    end
     cqe_by_status[status%8]++;
     if (c.idx != idx || c.wr_id != wr_id || c.bytes != bytes || c.status != status) begin
       $error("QP %0d %s CQE: idx %0d wr_id %h bytes %0d status %0d, expected %0d %h %0d %0d", q,
@@ -761,6 +783,24 @@ module tb_host;
       end
     end
     return sq_posted[q][0];
+  endfunction
+
+  // CR_SEND_DONE for the oldest k sends taken by the pipeline
+  function automatic void send_done(int q, int k);
+    automatic nv_cq_req_t r = '0;
+    r.kind = CR_SEND_DONE;
+    r.qpn  = q;
+    for (int i = 0; i < k; i++) begin
+      automatic wqe_t w = delivered[q].pop_front();
+      automatic wqe_t p = sq_posted[q].pop_front();
+      if (p.idx != w.idx) $error("model: send %0d completed ahead of %0d", w.idx, p.idx);
+      if (w.len > 32'h0100_0000) r.lenerr_mask[w.idx%SLOTS] = 1'b1;
+      if (sq_bad[q] || w.idx == send_fail_idx[q] || w.idx == send_rewrite_idx[q])
+        sq_noted[q] = 1'b1;
+      expect_send(q, w, (w.len > 32'h0100_0000) ? ST_LENERR_I : ST_OK_I);
+      r.upto_idx = idx_t'(w.idx + 1);
+    end
+    cq_q.push_back(r);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -868,19 +908,7 @@ module tb_host;
         if (ctx_ready[i] && delivered[i].size() != 0) busy.push_back(i);
         if (busy.size() != 0) q = busy[$urandom_range(busy.size()-1)];
         if (ctx_ready[q] && delivered[q].size() != 0) begin
-          automatic nv_cq_req_t r = '0;
-          automatic int k = $urandom_range(delivered[q].size(), 1);
-          r.kind = CR_SEND_DONE;
-          r.qpn  = q;
-          for (int i = 0; i < k; i++) begin
-            automatic wqe_t w = delivered[q].pop_front();
-            automatic wqe_t p = sq_posted[q].pop_front();
-            if (p.idx != w.idx) $error("model: send %0d completed ahead of %0d", w.idx, p.idx);
-            if (w.len > 32'h0100_0000) r.lenerr_mask[w.idx%SLOTS] = 1'b1;
-            expect_send(q, w, (w.len > 32'h0100_0000) ? ST_LENERR_I : ST_OK_I);
-            r.upto_idx = idx_t'(w.idx + 1);
-          end
-          cq_q.push_back(r);
+          send_done(q, $urandom_range(delivered[q].size(), 1));
         end
       end
     end
@@ -902,8 +930,7 @@ module tb_host;
   end
 
   // Generator model: flush_done pulses, fence, template and cache writes
-  bit gen_err_pending;
-  int gen_err_qpn;
+  int gen_err_q[$];  // payload read errors, one pulse a cycle
   int gen_fence_wait;
 
   always @(posedge clk or negedge rst_n) begin
@@ -937,9 +964,8 @@ module tb_host;
         gen_fence_wait--;
         if (gen_fence_wait == 0) gen_fence_done <= 1'b1;
       end
-      gen_dma_err_valid <= gen_err_pending;
-      gen_dma_err.qpn   <= gen_err_qpn;
-      gen_err_pending = 1'b0;
+      gen_dma_err_valid <= (gen_err_q.size() != 0);
+      if (gen_err_q.size() != 0) gen_dma_err.qpn <= gen_err_q.pop_front();
       if (tmpl_wr_valid) begin
         automatic int q = tmpl_wr.qpn;
         if (tmpl_wr.peer_qpn != 24'(exp_tmpl_qpn[q]) || tmpl_wr.peer_ip != 32'(exp_tmpl_ip[q]) ||
@@ -958,9 +984,30 @@ module tb_host;
   int          next_rq                [NQP];
   wqe_t        fetched_rq             [NQP] [$];
   nv_rcq_req_t rcq_q                  [  $];
-  int          rcq_dma_error_qpn = -1;
+  bit          rcq_dma_error          [NQP];  // the next receive completion fails
   int          pl_fence_wait;
   int          pl_fence_delay;
+
+  // Receive completion of the oldest cached entry. A write error closes placement's side.
+  function automatic void recv_done(int q);
+    nv_rcq_req_t r;
+    automatic wqe_t w = fetched_rq[q].pop_front();
+    automatic wqe_t p = rq_posted[q].pop_front();
+    automatic int status = rcq_dma_error[q] ? ST_DMA_I :
+        ($urandom_range(9) == 0) ? ST_LENERR_I : ST_OK_I;
+    if (p.idx != w.idx) $error("model: receive %0d completed ahead of %0d", w.idx, p.idx);
+    r.qpn    = q;
+    r.rq_idx = w.idx;
+    r.bytes  = $urandom_range(w.len);
+    r.status = nv_status_e'(status);
+    expect_recv(q, w, r.bytes, status);
+    rcq_q.push_back(r);
+    if (rcq_dma_error[q]) begin
+      qp_cause[q] = ST_DMA_I;
+      pl_open[q] = 1'b0;
+      rcq_dma_error[q] = 1'b0;
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1018,28 +1065,7 @@ module tb_host;
         for (int i = 0; i < NQP; i++)
         if (pl_open[i] && fetched_rq[i].size() != 0) busy.push_back(i);
         if (busy.size() != 0) q = busy[$urandom_range(busy.size()-1)];
-        if (pl_open[q] && fetched_rq[q].size() != 0) begin
-          nv_rcq_req_t r;
-          automatic wqe_t w = fetched_rq[q].pop_front();
-          automatic wqe_t p = rq_posted[q].pop_front();
-          automatic
-          int
-          status = (q == rcq_dma_error_qpn) ? ST_DMA_I : ($urandom_range(
-              9
-          ) == 0) ? ST_LENERR_I : ST_OK_I;
-          if (p.idx != w.idx) $error("model: receive %0d completed ahead of %0d", w.idx, p.idx);
-          r.qpn    = q;
-          r.rq_idx = w.idx;
-          r.bytes  = $urandom_range(w.len);
-          r.status = nv_status_e'(status);
-          expect_recv(q, w, r.bytes, status);
-          rcq_q.push_back(r);
-          if (q == rcq_dma_error_qpn) begin
-            qp_cause[q] = ST_DMA_I;
-            pl_open[q] = 1'b0;
-            rcq_dma_error_qpn = -1;
-          end
-        end
+        if (pl_open[q] && fetched_rq[q].size() != 0) recv_done(q);
       end
 
       if ((!rcq_req_valid || rcq_req_ready) && rcq_q.size() != 0 && $urandom_range(
@@ -1649,15 +1675,13 @@ module tb_host;
       end
       1: begin
         rcq_pct = 100;
-        rcq_dma_error_qpn = q;
-        wait (rcq_dma_error_qpn == -1);
+        rcq_dma_error[q] = 1'b1;
+        wait (!rcq_dma_error[q]);
         rcq_pct = 0;
       end
       default: begin
         qp_cause[q] = ST_DMA_I;
-        @(negedge clk);
-        gen_err_qpn = q;
-        gen_err_pending = 1'b1;
+        gen_err_q.push_back(q);
       end
     endcase
     qp_state[q] = Q_DRAINING;
@@ -1829,6 +1853,144 @@ module tb_host;
     check_counters("after reset in traffic");
   endtask
 
+  task automatic wait_fetched(input int q, input int sends, input int recvs);
+    for (int t = 0; t < 2000; t++) begin
+      if (delivered[q].size() == sends && fetched_rq[q].size() == recvs) return;
+      @(posedge clk);
+    end
+    $error("QP %0d: %0d sends and %0d receives fetched, expected %0d and %0d", q,
+           delivered[q].size(), fetched_rq[q].size(), sends, recvs);
+  endtask
+
+  // A failed wr_id read of the completion writer drains the QP, and so does a failed
+  // completion write, whose entry is written again. Either completion carries the error, so
+  // the drain writes FLUSHED for the other entries.
+  task automatic test_cmpl_error();
+    int q = 25;
+    int r = 26;
+    longint unsigned bursts = mem.bad_bursts;
+    qp_open(q, 4, 4, 0, 1, 12);
+    send_done_pct = 0;
+    rcq_pct = 0;
+    post_send(q, 6);
+    post_recv(q, 3);
+    wait_fetched(q, 6, 3);
+    // The line of send entries 2 and 3 fails once
+    mem.add_bad(sq_base[q] + 128, sq_base[q] + 256, 1'b1);
+    send_fail_idx[q] = 2;
+    qp_cause[q] = ST_DMA_I;
+    qp_state[q] = Q_DRAINING;
+    send_done(q, 4);
+    wait_state(q, Q_ERROR, ST_DMA_I);
+    send_done_pct = 20;
+    rcq_pct = 20;
+    poll_until_done();
+    if (send_fail_idx[q] != -1) $error("no completion with the failed wr_id read");
+    qp_reset_and_wait(q);
+
+    // The line of CQ 2 that the next entry goes to fails one write
+    qp_open(r, 4, 4, 2, 3, 12);
+    send_done_pct = 0;
+    rcq_pct = 0;
+    post_send(r, 5);
+    post_recv(r, 2);
+    wait_fetched(r, 5, 2);
+    begin
+      automatic longint unsigned slot = cq_base[2] + 32 * (cq_ci[2] % (1 << cq_log[2]));
+      mem.add_bad(slot & ~64'h7F, (slot & ~64'h7F) + 128, 1'b1);
+    end
+    send_rewrite_idx[r] = 0;
+    qp_cause[r] = ST_DMA_I;
+    qp_state[r] = Q_DRAINING;
+    send_done(r, 2);
+    wait_state(r, Q_ERROR, ST_DMA_I);
+    send_done_pct = 20;
+    rcq_pct = 20;
+    poll_until_done();
+    if (send_rewrite_idx[r] != -1) $error("no completion written again");
+    exp_cnt[CNT_HI_AXI_ERROR] += mem.bad_bursts - bursts;
+    check_counters("completion writer errors");
+    qp_reset_and_wait(r);
+  endtask
+
+  // Every QP fails at once: payload read pulses back to back for a few hundred cycles, and
+  // meanwhile receive write errors, completion-writer errors and fetch errors.
+  task automatic test_error_burst();
+    longint unsigned bursts = mem.bad_bursts;
+    longint unsigned errors_before = mem.errors;
+    int pulses[$];
+    int left;
+    bit done[NQP];
+    send_done_pct = 0;
+    rcq_pct = 0;
+    for (int q = 0; q < NQP; q++) begin
+      qp_open(q, 4, 4, 0, 1, 12);
+      post_send(q, 3);
+      post_recv(q, 2);
+    end
+    for (int q = 0; q < NQP; q++) wait_fetched(q, 3, 2);
+    for (int q = 0; q < NQP; q++) begin
+      qp_cause[q] = ST_DMA_I;
+      qp_state[q] = Q_DRAINING;
+      done[q] = 1'b0;
+      unique case (q % 4)
+        0: begin
+          repeat (10) pulses.push_back(q);
+        end
+        1: begin
+          rcq_dma_error[q] = 1'b1;
+          recv_done(q);
+          repeat (6) pulses.push_back(q);
+        end
+        2: begin
+          sq_bad[q] = 1'b1;
+          mem.add_bad(sq_base[q], sq_base[q] + (64 << sq_log[q]));
+          send_done(q, 3);
+        end
+        default: begin
+          sq_bad[q] = 1'b1;
+          mem.add_bad(sq_base[q], sq_base[q] + (64 << sq_log[q]));
+        end
+      endcase
+    end
+    // The pulses start with the first failed read, so that they run while the completion
+    // writer reports its errors
+    for (int q = 3; q < NQP; q += 4) post_send(q, 2, 1'b1);
+    wait (mem.errors > errors_before);
+    pulses.shuffle();
+    foreach (pulses[i]) gen_err_q.push_back(pulses[i]);
+
+    // Every QP ends in error with DMA_ERROR
+    left = NQP;
+    for (int t = 0; t < 200 && left != 0; t++) begin
+      repeat (200) @(posedge clk);
+      poll_all();
+      for (int q = 0; q < NQP; q++) begin
+        int s;
+        int c;
+        if (done[q]) continue;
+        qp_stat(q, s, c);
+        if (s == Q_ERROR) begin
+          if (c != ST_DMA_I) $error("QP %0d in error with cause %0d", q, c);
+          done[q] = 1'b1;
+          qp_state[q] = Q_ERROR;
+          left--;
+        end
+      end
+    end
+    if (left != 0) $error("%0d QPs never reached error after the burst", left);
+    mem.clear_bad();
+    send_done_pct = 20;
+    rcq_pct = 20;
+    poll_until_done();
+    exp_cnt[CNT_HI_AXI_ERROR] += mem.bad_bursts - bursts;
+    check_counters("error burst");
+    for (int q = 0; q < NQP; q++) begin
+      sq_bad[q] = 1'b0;
+      qp_reset_and_wait(q);
+    end
+  endtask
+
   // A falling reset edge ahead of the first clock edge, so every flop starts known
   initial #0.25 rst_n = 1'b0;
 
@@ -1845,8 +2007,6 @@ module tb_host;
     unit_init_done = '0;
     pulse_enable = 1'b0;
     payload_enable = 1'b0;
-    gen_err_pending = 1'b0;
-    gen_err_qpn = 0;
     max_in_cache = 0;
     model_reset();
     for (int b = 0; b < 16 * 32; b++) mem.poke(GEN_REGION + 128 * b, {$urandom, $urandom}, 8);
@@ -1868,8 +2028,10 @@ module tb_host;
     test_fetch_error();
     test_doorbell_after_open();
     test_reset_after_open();
+    test_cmpl_error();
     test_random(150);
     test_reset_in_traffic();
+    test_error_burst();
     if (max_in_cache != SLOTS) $error("the send cache never filled: %0d", max_in_cache);
     for (int q = 0; q < NQP; q++) begin
       if (exp_send[q].size() || exp_recv[q].size()) $error("QP %0d owed completions at the end", q);

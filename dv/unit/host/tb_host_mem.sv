@@ -59,6 +59,7 @@ module tb_host_mem #(
   longint unsigned          reads;
   longint unsigned          writes;
   longint unsigned          errors;
+  longint unsigned          bad_bursts;  // bursts with at least one error response
 
   function automatic bit is_bad(longint unsigned addr);
     foreach (bad_lo[i]) begin
@@ -162,6 +163,7 @@ module tb_host_mem #(
       if (rvalid && rready) begin
         rvalid <= 1'b0;
         if (rlast) begin
+          if (rq[0].error) bad_bursts++;
           void'(rq.pop_front());
           r_beat = 0;
         end else begin
@@ -178,6 +180,7 @@ module tb_host_mem #(
           rlast  <= (r_beat == rq[0].beats - 1);
           if (is_bad(addr)) begin
             errors++;
+            rq[0].error = 1'b1;
             used_bad(addr);
           end
         end
@@ -262,7 +265,10 @@ module tb_host_mem #(
         bvalid <= 1'b1;
         bid    <= b.id;
         bresp  <= b.error ? SLVERR : OKAY;
-        if (b.error) errors++;
+        if (b.error) begin
+          errors++;
+          bad_bursts++;
+        end
       end
     end
   end

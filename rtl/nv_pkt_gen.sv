@@ -63,21 +63,20 @@ module nv_pkt_gen
   localparam int unsigned NRETX = CFG.retx_slots;
   localparam int unsigned NID = NDATA + NRETX;
   localparam int unsigned RETX_CNT_W = $clog2(NRETX + 1);
-  localparam int unsigned STG_DEPTH = NDATA * PAGE_LINES + NRETX * CHUNK_LINES_MAX;
+  localparam int unsigned STG_DEPTH = NID * CHUNK_LINES_MAX;
 
   // TABLE TO READ ENGINE
-  logic                          data_pop_ok;
-  logic                          data_reserve;
-  logic                          data_release;
+  logic                          pool_ok;
+  read_id_t                      pool_id;
   logic         [RETX_CNT_W-1:0] retx_avail;
-  retx_slot_t                    retx_free_first;
-  retx_slot_t                    retx_free_second;
-  logic                          retx_reserve_pop;
-  retx_slot_t                    retx_pop_slot;
+  read_id_t                      retx_free_first;
+  read_id_t                      retx_free_second;
+  logic                          pop_reserve;
+  read_id_t                      pop_id;
   logic                          retx_reserve_fast;
-  retx_slot_t                    retx_fast_slot;
-  logic                          retx_release;
-  retx_slot_t                    retx_release_slot;
+  read_id_t                      retx_fast_slot;
+  logic                          id_release;
+  read_id_t                      id_release_slot;
   logic                          commit_valid;
   nv_pg_chunk_t                  commit;
   stg_addr_t                     commit_line;
@@ -109,8 +108,9 @@ module nv_pkt_gen
   logic         [       NID-1:0] chunk_done;
   logic         [       NID-1:0] chunk_err;
   logic                          data_free;
+  read_id_t                      data_free_id;
   logic                          retx_free;
-  retx_slot_t                    retx_free_slot;
+  read_id_t                      retx_free_id;
   logic                          pkt_start;
   logic                          pkt_sent;
   logic                          cnt_data;
@@ -141,18 +141,17 @@ module nv_pkt_gen
       .txn_rd_valid     (txn_rd_valid),
       .txn_rd_qpn       (txn_rd_qpn),
       .txn_rd_psn       (txn_rd_psn),
-      .data_pop_ok      (data_pop_ok),
-      .data_reserve     (data_reserve),
-      .data_release     (data_release),
+      .pool_ok          (pool_ok),
+      .pool_id          (pool_id),
       .retx_avail       (retx_avail),
       .retx_free_first  (retx_free_first),
       .retx_free_second (retx_free_second),
-      .retx_reserve_pop (retx_reserve_pop),
-      .retx_pop_slot    (retx_pop_slot),
+      .pop_reserve      (pop_reserve),
+      .pop_id           (pop_id),
       .retx_reserve_fast(retx_reserve_fast),
       .retx_fast_slot   (retx_fast_slot),
-      .retx_release     (retx_release),
-      .retx_release_slot(retx_release_slot),
+      .id_release       (id_release),
+      .id_release_slot  (id_release_slot),
       .loc_valid        (loc_valid),
       .loc_qpn          (loc_qpn),
       .loc_psn          (loc_psn),
@@ -208,15 +207,14 @@ module nv_pkt_gen
   ) u_read (
       .clk              (clk),
       .rst_n            (rst_n),
-      .data_reserve     (data_reserve),
-      .data_release     (data_release),
-      .data_pop_ok      (data_pop_ok),
-      .retx_reserve_pop (retx_reserve_pop),
-      .retx_pop_slot    (retx_pop_slot),
+      .pop_reserve      (pop_reserve),
+      .pop_id           (pop_id),
       .retx_reserve_fast(retx_reserve_fast),
       .retx_fast_slot   (retx_fast_slot),
-      .retx_release     (retx_release),
-      .retx_release_slot(retx_release_slot),
+      .id_release       (id_release),
+      .id_release_slot  (id_release_slot),
+      .pool_ok          (pool_ok),
+      .pool_id          (pool_id),
       .retx_avail       (retx_avail),
       .retx_free_first  (retx_free_first),
       .retx_free_second (retx_free_second),
@@ -239,8 +237,9 @@ module nv_pkt_gen
       .chunk_done       (chunk_done),
       .chunk_err        (chunk_err),
       .data_free        (data_free),
+      .data_free_id     (data_free_id),
       .retx_free        (retx_free),
-      .retx_free_slot   (retx_free_slot),
+      .retx_free_id     (retx_free_id),
       .pkt_start        (pkt_start),
       .pkt_sent         (pkt_sent),
       .dma_err_valid    (dma_err_valid),
@@ -280,8 +279,9 @@ module nv_pkt_gen
       .chunk_done    (chunk_done),
       .chunk_err     (chunk_err),
       .data_free     (data_free),
+      .data_free_id  (data_free_id),
       .retx_free     (retx_free),
-      .retx_free_slot(retx_free_slot),
+      .retx_free_id  (retx_free_id),
       .pkt_start     (pkt_start),
       .pkt_sent      (pkt_sent),
       .stg_re        (stg_re),
@@ -314,7 +314,7 @@ module nv_pkt_gen
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> r_ready);
   a_cfg_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (NDATA <= 32) && (NRETX >= 1) && (NRETX <= 16) && (CFG.num_qp >= 2));
+    (NDATA <= 32) && (NRETX >= 2) && (NRETX <= 16) && (CFG.num_qp >= 2));
 `endif
 
 endmodule

@@ -32,8 +32,9 @@ module nv_pkt_gen_frame
     input  logic         [NID-1:0] chunk_done,
     input  logic         [NID-1:0] chunk_err,
     output logic                   data_free,
+    output read_id_t               data_free_id,
     output logic                   retx_free,
-    output retx_slot_t             retx_free_slot,
+    output read_id_t               retx_free_id,
     output logic                   pkt_start,
     output logic                   pkt_sent,
 
@@ -56,17 +57,10 @@ module nv_pkt_gen_frame
 );
 
   localparam int unsigned QW = $clog2(CFG.num_qp);
-  localparam int unsigned DATA_LINES = NDATA * PAGE_LINES;
   localparam int unsigned ACK_DEPTH = 8;
   localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned DID_W = (NDATA > 1) ? $clog2(NDATA) : 1;
   localparam int unsigned HDR_W = 8 * ACK_FRAME_BYTES;
   localparam int unsigned AGE_READY = 2;
-
-  localparam int unsigned RS_W = (NRETX > 1) ? $clog2(NRETX) : 1;
-
-  typedef logic [DID_W-1:0] did_t;
-  typedef logic [RS_W-1:0] rs_t;
 
   typedef struct packed {
     logic [DATA_W-1:0] data;
@@ -134,13 +128,14 @@ module nv_pkt_gen_frame
     ack_pkt.psn        = ack_head.psn;
     ack_pkt.msn        = ack_head.msn;
     ack_pkt.sack       = ack_head.sack;
+    ack_pkt.offset     = len_t'(ack_head.high);  // ACK header bytes 12 to 15
   end
 
   // NEW-DATA CHUNKS IN ISSUE ORDER
   logic              desc_valid;
   nv_pg_desc_t       desc_head;
   logic              desc_pop;
-  did_t              cursor_id;
+  read_id_t          cursor_id;
   npkt_t             cursor_index;
   nv_pg_pkt_t        data_pkt;
   logic        [1:0] data_age;
@@ -173,50 +168,36 @@ module nv_pkt_gen_frame
   );
 
   // RESEND CHUNKS IN ISSUE ORDER
-  nv_pg_desc_t             retx_desc        [NRETX];
-  logic                    retx_valid;
-  logic                    retx_order_ready;
-  retx_slot_t              retx_head;
-  logic                    retx_pop;
-  nv_pg_pkt_t              retx_pkt;
-  logic        [      1:0] retx_age;
-  logic                    retx_ready;
-  logic                    retx_take;
-  logic                    retx_skip;
-  logic                    retx_done;
-  logic                    retx_err;
-  logic        [NDATA-1:0] data_done_vec;
-  logic        [NDATA-1:0] data_err_vec;
-  logic                    data_done;
-  logic                    data_err;
+  logic        retx_valid;
+  nv_pg_desc_t retx_head;
+  read_id_t    retx_cursor;
+  logic        retx_pop;
+  nv_pg_pkt_t  retx_pkt;
+  logic [ 1:0] retx_age;
+  logic        retx_ready;
+  logic        retx_take;
+  logic        retx_skip;
+  logic        retx_done;
+  logic        retx_err;
+  logic        data_done;
+  logic        data_err;
 
-  // One entry a slot, so the queue never fills.
-  /* verilator lint_off PINCONNECTEMPTY */
-  nv_fifo #(
-      .T    (retx_slot_t),
-      .DEPTH(NRETX)
-  ) u_retx_order (
+  nv_pkt_gen_ramq #(
+      .T    (nv_pg_desc_t),
+      .DEPTH(NID)
+  ) u_retx_q (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (commit_valid && commit.retx),
-      .in_ready (retx_order_ready),
-      .in_data  (commit.slot),
+      .in_data  (desc_in),
       .out_valid(retx_valid),
       .out_ready(retx_pop),
-      .out_data (retx_head),
-      .count    ()
+      .out_data (retx_head)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_ff @(posedge clk) begin
-    if (commit_valid && commit.retx) begin
-      retx_desc[rs_t'(commit.slot)] <= desc_in;
-    end
-  end
 
   nv_pkt_gen_setup u_retx_setup (
       .clk  (clk),
-      .desc (retx_desc[rs_t'(retx_head)]),
+      .desc (retx_head),
       .index('0),
       .pkt  (retx_pkt)
   );
@@ -239,7 +220,6 @@ module nv_pkt_gen_frame
   logic                      em_frees_retx;
   logic                      em_holds_data_free;
   stg_addr_t                 line_sum;
-  stg_addr_t                 line_abs;
   nv_pg_pkt_t                next_pkt;
 
   assign rel      = em_load ? ((REL_LINE_W + 1)'(em.first_slot) - 1'b1)
@@ -252,25 +232,25 @@ module nv_pkt_gen_frame
   assign boundary = !em_active || f0_last;
 
   assign line_sum = em.line_base + stg_addr_t'(rel);
-  assign line_abs = ((em.kind == PK_DATA) && (32'(line_sum) >= DATA_LINES)) ?
-      line_sum - stg_addr_t'(DATA_LINES) : line_sum;
 
-  // Candidates are valid once their setup inputs have been steady for two cycles.
+  // Candidates are valid once their setup inputs have been steady for two cycles. The cursors
+  // copy the head IDs a cycle late, so they are used only from the second cycle of a head.
   always_comb begin
+    data_done = 1'b0;
+    data_err  = 1'b0;
     retx_done = 1'b0;
     retx_err  = 1'b0;
-    for (int slot = 0; slot < NRETX; slot++) begin
-      if (rs_t'(retx_head) == rs_t'(slot)) begin
-        retx_done = chunk_done[NDATA+slot];
-        retx_err  = chunk_err[NDATA+slot];
+    for (int idx = 0; idx < NID; idx++) begin
+      if (cursor_id == read_id_t'(idx)) begin
+        data_done = chunk_done[idx];
+        data_err  = chunk_err[idx];
+      end
+      if (retx_cursor == read_id_t'(idx)) begin
+        retx_done = chunk_done[idx];
+        retx_err  = chunk_err[idx];
       end
     end
   end
-
-  assign data_done_vec      = chunk_done[NDATA-1:0];
-  assign data_err_vec       = chunk_err[NDATA-1:0];
-  assign data_done          = data_done_vec[cursor_id];
-  assign data_err           = data_err_vec[cursor_id];
 
   assign ack_take           = en && boundary && ack_valid;
   assign retx_ready         = retx_valid && (retx_age == 2'(AGE_READY)) && retx_done && !retx_err;
@@ -284,21 +264,23 @@ module nv_pkt_gen_frame
   assign em_holds_data_free = em_active && em.free_chunk && (em.kind == PK_DATA);
 
   // A chunk with a read error leaves staging unsent, in its turn.
-  assign data_skip          = desc_valid && data_done && data_err && !em_holds_data_free;
-  assign retx_skip          = retx_valid && retx_done && retx_err && !em_frees_retx;
+  assign data_skip          = desc_valid && (data_age != '0) && data_done && data_err &&
+      !em_holds_data_free;
+  assign retx_skip          = retx_valid && (retx_age != '0) && retx_done && retx_err &&
+      !em_frees_retx;
 
   assign desc_pop           = data_skip || (data_take && data_pkt.free_chunk);
   assign retx_pop           = retx_skip || retx_take;
   assign data_free          = em_frees_data || data_skip;
+  assign data_free_id       = data_skip ? cursor_id : em.id;
   assign retx_free          = em_frees_retx || retx_skip;
-  assign retx_free_slot     = retx_skip ? retx_head : em.slot;
+  assign retx_free_id       = retx_skip ? retx_cursor : em.id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_active    <= 1'b0;
       em_load      <= 1'b0;
       em_beat      <= '0;
-      cursor_id    <= '0;
       cursor_index <= '0;
       data_age     <= '0;
       retx_age     <= '0;
@@ -320,7 +302,6 @@ module nv_pkt_gen_frame
       end
 
       if (desc_pop) begin
-        cursor_id    <= (cursor_id == did_t'(NDATA - 1)) ? '0 : cursor_id + 1'b1;
         cursor_index <= '0;
       end else if (data_take) begin
         cursor_index <= cursor_index + 1'b1;
@@ -340,6 +321,8 @@ module nv_pkt_gen_frame
   end
 
   always_ff @(posedge clk) begin
+    cursor_id   <= desc_head.chunk.id;
+    retx_cursor <= retx_head.chunk.id;
     if (ack_take || retx_take || data_take) begin
       em <= next_pkt;
     end
@@ -370,7 +353,7 @@ module nv_pkt_gen_frame
   assign f0_hdr.sack       = em.sack;
 
   assign stg_re            = en && f0_read;
-  assign stg_raddr         = line_abs;
+  assign stg_raddr         = line_sum;
   assign tmpl_re           = en && f0_first;
 
   nv_ram_1r1w #(
@@ -530,13 +513,12 @@ module nv_pkt_gen_frame
     end
     header[8*50+:8] = f3_hdr.msn[15:8];
     header[8*51+:8] = f3_hdr.msn[7:0];
+    for (int i = 0; i < 4; i++) begin
+      header[8*(54+i)+:8] = f3_hdr.offset[8*(3-i)+:8];
+    end
     if (f3_hdr.kind == PK_ACK) begin
       for (int i = 0; i < 8; i++) begin
         header[8*(58+i)+:8] = f3_hdr.sack[8*(7-i)+:8];
-      end
-    end else begin
-      for (int i = 0; i < 4; i++) begin
-        header[8*(54+i)+:8] = f3_hdr.offset[8*(3-i)+:8];
       end
     end
   end
@@ -594,9 +576,6 @@ module nv_pkt_gen_frame
   assign cnt_ack   = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_ACK);
 
 `ifndef SYNTHESIS
-  a_retx_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    commit_valid && commit.retx |-> retx_order_ready);
   a_tx_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_tvalid && !tx_tready |=> tx_tvalid && $stable(

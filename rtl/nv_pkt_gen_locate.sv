@@ -49,6 +49,9 @@ module nv_pkt_gen_locate
     len_t  length;
   } sq_entry_t;
 
+  // Two slots share a length word, so its table is half as deep as the address table
+  localparam int unsigned SQ_LENGTH_DEPTH = CFG.num_qp * LANES / 2;
+
   typedef struct packed {
     mtu_log_t mtu_log;
     npkt_t    limit;   // packets up to tx_limit, at most a page of them
@@ -166,18 +169,39 @@ module nv_pkt_gen_locate
     t4_msn   <= t3_best_msn;
   end
 
+  logic [2*LEN_W-1:0] sq_length_pair;
+  logic               t5_odd_slot;
+
   nv_ram_1r1w #(
       .DEPTH(CFG.num_qp * LANES),
-      .WIDTH($bits(sq_entry_t))
-  ) u_sq (
+      .WIDTH(ADDR_W)
+  ) u_sq_addr (
       .clk  (clk),
       .we   (sq_fill_valid),
       .waddr({sq_fill.qpn[QW-1:0], sq_fill.slot}),
-      .wdata({sq_fill.addr, sq_fill.length}),
+      .wdata(sq_fill.addr),
       .re   (t4_valid),
       .raddr({t4_qpn, t4_slot}),
-      .rdata(sq_rdata)
+      .rdata(sq_rdata.addr)
   );
+
+  nv_ram_1r1w #(
+      .DEPTH     (SQ_LENGTH_DEPTH),
+      .WIDTH     (2 * LEN_W),
+      .WRITE_MASK(1'b1)
+  ) u_sq_length (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (sq_fill_valid),
+      .waddr({sq_fill.qpn[QW-1:0], sq_fill.slot[LANE_W-1:1]}),
+      .wdata({sq_fill.length, sq_fill.length}),
+      .wmask(sq_fill.slot[0] ? {{LEN_W{1'b1}}, {LEN_W{1'b0}}} : {{LEN_W{1'b0}}, {LEN_W{1'b1}}}),
+      .re   (t4_valid),
+      .raddr({t4_qpn, t4_slot[LANE_W-1:1]}),
+      .rdata(sq_length_pair)
+  );
+
+  assign sq_rdata.length = t5_odd_slot ? sq_length_pair[2*LEN_W-1:LEN_W] : sq_length_pair[LEN_W-1:0];
 
   // T5 OFFSET AND ADDRESS LOW HALF
   common_t t5;
@@ -194,10 +218,11 @@ module nv_pkt_gen_locate
   len_t    mtu_mask;
 
   always_ff @(posedge clk) begin
-    t5       <= t4;
-    t5_found <= t4_found;
-    t5_diff  <= t4_diff;
-    t5_msn   <= t4_msn;
+    t5          <= t4;
+    t5_found    <= t4_found;
+    t5_diff     <= t4_diff;
+    t5_msn      <= t4_msn;
+    t5_odd_slot <= t4_slot[0];
   end
 
   assign t5_offset = len_t'(t5_diff) << t5.mtu_log;

@@ -15,15 +15,15 @@ package nv_pkt_gen_pkg;
   localparam int unsigned LINE_ADDR_W = ADDR_W - LINE_LOG;
 
   // FIXED WIDTHS
-  localparam int unsigned RETX_SLOT_W = 4;  // resend IDs 0x20 to 0x2F
+  localparam int unsigned READ_ID_W = 6;  // read IDs: the shared pool, then the resend spares
   localparam int unsigned NPKT_W = 5;  // packets in a chunk, 1 to 16
   localparam int unsigned LINE_CNT_W = 6;  // lines of a chunk, 0 to 33
   localparam int unsigned PKT_LEN_W = 13;  // payload bytes of a packet, 0 to 4096
-  localparam int unsigned STG_AW = 11;  // staging lines, at most 32 x 32 + 16 x 33
+  localparam int unsigned STG_AW = 11;  // staging lines, at most 48 x 33
   localparam int unsigned REL_LINE_W = 6;  // line of a chunk, 0 to 33
   localparam axi_id_t AXI_ID_RETX_BASE = 6'h20;
 
-  typedef logic [RETX_SLOT_W-1:0] retx_slot_t;
+  typedef logic [READ_ID_W-1:0] read_id_t;
   typedef logic [NPKT_W-1:0] npkt_t;
   typedef logic [LINE_CNT_W-1:0] line_cnt_t;
   typedef logic [LINE_ADDR_W-1:0] line_addr_t;
@@ -75,6 +75,7 @@ package nv_pkt_gen_pkg;
   typedef struct packed {
     qpn_t  qpn;
     psn_t  psn;
+    psn_t  high;  // highest PSN received
     msn_t  msn;
     sack_t sack;
   } nv_pg_ack_t;
@@ -82,7 +83,7 @@ package nv_pkt_gen_pkg;
   // CHUNK: whole packets of one message in one page, or one packet across a page
   typedef struct packed {
     logic                retx;
-    retx_slot_t          slot;
+    read_id_t            id;         // read ID and staging slot
     qpn_t                qpn;
     psn_t                psn;
     msn_t                msn;
@@ -115,7 +116,7 @@ package nv_pkt_gen_pkg;
 
   typedef struct packed {
     nv_pg_kind_e         kind;
-    retx_slot_t          slot;
+    read_id_t            id;
     logic                free_chunk;   // last packet of its chunk
     logic                load;         // read the line before the first beat
     rel_line_t           beats;

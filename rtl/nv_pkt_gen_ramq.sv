@@ -15,6 +15,20 @@ module nv_pkt_gen_ramq #(
 );
 
   localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned ENTRY_W = $bits(T);
+  localparam int unsigned MACRO_WIDTH = 64;
+
+  // Narrow entries share a RAM word of at most one macro width, each written under its mask
+  function automatic int unsigned pack_factor();
+    int unsigned factor = 1;
+    while ((2 * factor * ENTRY_W <= MACRO_WIDTH) && (DEPTH % (2 * factor) == 0)) begin
+      factor *= 2;
+    end
+    return factor;
+  endfunction
+
+  localparam int unsigned PACK = pack_factor();
+  localparam int unsigned SLOT_W = (PACK > 1) ? $clog2(PACK) : 1;
 
   // RAM PART
   logic [AW-1:0] wr_ptr;
@@ -49,18 +63,54 @@ module nv_pkt_gen_ramq #(
   assign buffer_push = read_pending || bypass;
   assign buffer_in = read_pending ? ram_rdata : in_data;
 
-  nv_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(T))
-  ) u_ram (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(wr_ptr),
-      .wdata(in_data),
-      .re   (ram_re),
-      .raddr(rd_ptr),
-      .rdata(ram_rdata)
-  );
+  if (PACK == 1) begin : g_single
+
+    nv_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .clk  (clk),
+        .we   (ram_we),
+        .waddr(wr_ptr),
+        .wdata(in_data),
+        .re   (ram_re),
+        .raddr(rd_ptr),
+        .rdata(ram_rdata)
+    );
+
+  end else begin : g_packed
+
+    logic [PACK*ENTRY_W-1:0] word_wmask;
+    logic [PACK*ENTRY_W-1:0] word_rdata;
+    logic [      SLOT_W-1:0] read_slot;
+
+    assign word_wmask = (PACK * ENTRY_W)'({ENTRY_W{1'b1}}) << (wr_ptr[SLOT_W-1:0] * ENTRY_W);
+
+    nv_ram_1r1w #(
+        .DEPTH     (DEPTH / PACK),
+        .WIDTH     (PACK * ENTRY_W),
+        .WRITE_MASK(1'b1)
+    ) u_ram (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .we   (ram_we),
+        .waddr(wr_ptr[AW-1:SLOT_W]),
+        .wdata({PACK{in_data}}),
+        .wmask(word_wmask),
+        .re   (ram_re),
+        .raddr(rd_ptr[AW-1:SLOT_W]),
+        .rdata(word_rdata)
+    );
+
+    always_ff @(posedge clk) begin
+      if (ram_re) begin
+        read_slot <= rd_ptr[SLOT_W-1:0];
+      end
+    end
+
+    assign ram_rdata = word_rdata[read_slot*ENTRY_W+:ENTRY_W];
+
+  end
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin

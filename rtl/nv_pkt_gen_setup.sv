@@ -74,7 +74,7 @@ module nv_pkt_gen_setup
 
   always_ff @(posedge clk) begin
     pkt.kind <= c1_desc.chunk.retx ? PK_RETX : PK_DATA;
-    pkt.slot <= c1_desc.chunk.slot;
+    pkt.id <= c1_desc.chunk.id;
     pkt.free_chunk <= (c1_index == c1_desc.chunk.npkts - 1'b1);
     pkt.load <= (len != '0) && (shifted[LINE_LOG-1:0] < LINE_LOG'(LINE_BYTES - DATA_HDR_END));
     pkt.beats <= rel_line_t'(frame_end >> LINE_LOG);

@@ -28,19 +28,18 @@ module nv_pkt_gen_table
     /* verilator lint_on UNUSEDSIGNAL */
     output psn_t txn_rd_psn,
 
-    // Read resources
-    input  logic                        data_pop_ok,
-    output logic                        data_reserve,
-    output logic                        data_release,
-    input  logic       [RETX_CNT_W-1:0] retx_avail,
-    input  retx_slot_t                  retx_free_first,
-    input  retx_slot_t                  retx_free_second,
-    output logic                        retx_reserve_pop,
-    output retx_slot_t                  retx_pop_slot,
-    output logic                        retx_reserve_fast,
-    output retx_slot_t                  retx_fast_slot,
-    output logic                        retx_release,
-    output retx_slot_t                  retx_release_slot,
+    // Read IDs
+    input  logic                      pool_ok,
+    input  read_id_t                  pool_id,
+    input  logic     [RETX_CNT_W-1:0] retx_avail,
+    input  read_id_t                  retx_free_first,
+    input  read_id_t                  retx_free_second,
+    output logic                      pop_reserve,
+    output read_id_t                  pop_id,
+    output logic                      retx_reserve_fast,
+    output read_id_t                  retx_fast_slot,
+    output logic                      id_release,
+    output read_id_t                  id_release_slot,
 
     // Locate datapath, issued at T2 and answered at T7
     output logic                    loc_valid,
@@ -72,8 +71,16 @@ module nv_pkt_gen_table
   localparam int unsigned LAST_STAGE = 7;
   localparam int unsigned MASK_W = SACK_W;
   localparam int unsigned SHIFT_W = $clog2(MASK_W);
+  localparam int unsigned TURN_SHARE = 4;  // a waiting turn takes at least one cycle in four
 
   typedef logic [QW-1:0] qidx_t;
+
+  // Words written at T2, in one table
+  typedef struct packed {
+    nv_pg_lane_t [LANES-1:0] lanes;
+    nv_pg_pend_t             pend;
+    nv_pg_ctl_t              ctl;
+  } state_t;
 
   typedef struct packed {
     nv_pg_op_e   kind;
@@ -84,9 +91,11 @@ module nv_pkt_gen_table
     msn_t        msn;
     slot_t       slot;
     mtu_log_t    mtu_log;
-    sack_t       mask;       // rebased to psn_c
-    logic        has_slot;
-    retx_slot_t  retx_slot;
+    sack_t       mask;       // based at psn_a
+    logic        has_id;
+    read_id_t    read_id;
+    logic        fwd_t2;     // T2 holds the same QP
+    logic        fwd_wb;     // the last T2 write was the same QP
     logic        snoop_hit;
     nv_pg_next_t snoop;
   } t1_t;
@@ -104,8 +113,8 @@ module nv_pkt_gen_table
     logic             pick_probe;
     sack_t            pick_bit;
     logic             push_retx;
-    logic             has_slot;
-    retx_slot_t       retx_slot;
+    logic             has_id;
+    read_id_t         read_id;
     psn_t             open_psn;
   } t2_t;
 
@@ -120,8 +129,8 @@ module nv_pkt_gen_table
     nv_pg_ctl_t  ctl;        // una follows later writes
     nv_pg_next_t next;       // follows every earlier T7 write
     psn_t        open_psn;
-    logic        has_slot;
-    retx_slot_t  retx_slot;
+    logic        has_id;
+    read_id_t    read_id;
   } shadow_t;
 
   // INIT SWEEP
@@ -149,8 +158,6 @@ module nv_pkt_gen_table
   nv_pg_lane_t [LANES-1:0] t2_lanes;
 
   // Last write at T2, for reads issued in the same cycle
-  logic                    wb_valid;
-  qidx_t                   wb_qpn;
   nv_pg_ctl_t              wb_ctl;
   nv_pg_pend_t             wb_pend;
   logic        [LANES-1:0] wb_lane_we;
@@ -173,15 +180,16 @@ module nv_pkt_gen_table
   logic                    instr_table_op;
   logic                    take_instr;
   logic                    t1_may_fast;
+  logic                    retx_spare_ok;
   logic                    retx_pop_allowed;
+  logic                    turn_waiting;
+  logic                    turn_due;
+  logic [             1:0] turn_wait;
   logic                    pop_retx;
   logic                    pop_data;
   logic                    t0_valid;
   nv_pg_op_e               t0_kind;
   qidx_t                   t0_qpn;
-  psn_t                    rebase_dist;
-  psn_t                    rebase_back;
-  sack_t                   t0_mask;
 
   always_comb begin
     instr_table_op = 1'b1;
@@ -196,41 +204,46 @@ module nv_pkt_gen_table
     endcase
   end
 
-  assign instr_ready = init_done && ((instr.op != GI_ACK) || ack_push_ready);
-  assign ack_push_valid = instr_valid && init_done && (instr.op == GI_ACK);
-  assign ack_push = '{qpn: instr.qpn, psn: instr.psn_a, msn: instr.msn, sack: instr.mask};
-  assign take_instr = instr_valid && instr_ready && instr_table_op;
-
-  // A resend pop leaves the first free slot to a POST, UPDATE or PROBE at T1, any of which
+  // A resend pop leaves the first free spare to a POST, UPDATE or PROBE at T1, any of which
   // issues a pending resend of its QP itself, so resends move while instructions fill T0.
   assign t1_may_fast      = t1_valid &&
       ((t1.kind == OPK_POST) || (t1.kind == OPK_UPDATE) || (t1.kind == OPK_PROBE));
-  assign retx_pop_allowed = t1_may_fast ? (int'(retx_avail) >= 2) : (int'(retx_avail) >= 1);
+  assign retx_spare_ok    = t1_may_fast ? (int'(retx_avail) >= 2) : (int'(retx_avail) >= 1);
+  assign retx_pop_allowed = pool_ok || retx_spare_ok;
+
+  // Turn share: a turn that has waited behind table instructions for three cycles takes T0 in
+  // the fourth, so one sending QP keeps its rate under an instruction every cycle.
+  assign turn_waiting = init_done &&
+      ((retx_ring_valid && retx_pop_allowed) || (data_ring_valid && pool_ok));
+  assign turn_due = turn_waiting && (turn_wait == 2'(TURN_SHARE - 1));
+
+  assign instr_ready = init_done && !(instr_table_op && turn_due) &&
+      ((instr.op != GI_ACK) || ack_push_ready);
+  assign ack_push_valid = instr_valid && init_done && (instr.op == GI_ACK);
+  assign ack_push = '{qpn: instr.qpn, psn: instr.psn_a, high: instr.psn_b, msn: instr.msn,
+                      sack: instr.mask};
+  assign take_instr = instr_valid && instr_ready && instr_table_op;
+
   assign pop_retx = init_done && !take_instr && retx_ring_valid && retx_pop_allowed;
-  assign pop_data = init_done && !take_instr && !pop_retx && data_ring_valid && data_pop_ok;
+  assign pop_data = init_done && !take_instr && !pop_retx && data_ring_valid && pool_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_wait <= '0;
+    end else if (pop_retx || pop_data || !turn_waiting) begin
+      turn_wait <= '0;
+    end else if (take_instr) begin
+      turn_wait <= turn_wait + 1'b1;
+    end
+  end
 
   assign t0_valid = take_instr || pop_retx || pop_data;
   assign t0_kind = take_instr ? instr_kind : (pop_retx ? OPK_RETX_TURN : OPK_DATA_TURN);
   assign t0_qpn = take_instr ? qidx_t'(instr.qpn) : (pop_retx ? retx_ring_qpn : data_ring_qpn);
 
-  assign data_reserve = pop_data;
-  assign retx_reserve_pop = pop_retx;
-  assign retx_pop_slot = t1_may_fast ? retx_free_second : retx_free_first;
-
-  // Resend mask moved from base psn_a to base psn_c
-  assign rebase_dist = instr.psn_a - instr.psn_c;
-  assign rebase_back = instr.psn_c - instr.psn_a;
-
-  always_comb begin
-    t0_mask = '0;
-    if (!rebase_dist[PSN_W-1]) begin
-      if (rebase_dist < psn_t'(MASK_W)) begin
-        t0_mask = instr.mask << rebase_dist[SHIFT_W-1:0];
-      end
-    end else if (rebase_back < psn_t'(MASK_W)) begin
-      t0_mask = instr.mask >> rebase_back[SHIFT_W-1:0];
-    end
-  end
+  // Every turn holds a read ID from T0: a pool ID first, a resend spare when the pool is full.
+  assign pop_reserve = pop_retx || pop_data;
+  assign pop_id = pool_ok ? pool_id : (t1_may_fast ? retx_free_second : retx_free_first);
 
   // TABLES
   logic                    sweeping;
@@ -245,46 +258,34 @@ module nv_pkt_gen_table
   assign t2_waddr = sweeping ? sweep_addr : t2.qpn;
   assign t7_waddr = sweeping ? sweep_addr : t7_qpn;
 
-  nv_ram_1r1w #(
-      .DEPTH(NQ),
-      .WIDTH($bits(nv_pg_ctl_t))
-  ) u_ctl (
-      .clk  (clk),
-      .we   (sweeping || t2_valid),
-      .waddr(t2_waddr),
-      .wdata(sweeping ? '0 : t2.ctl),
-      .re   (t0_valid),
-      .raddr(t0_qpn),
-      .rdata(ctl_rdata)
-  );
+  // A POST writes one lane, and the others are written back as T1 found them.
+  state_t                  state_wdata;
+  state_t                  state_rdata;
 
-  nv_ram_1r1w #(
-      .DEPTH(NQ),
-      .WIDTH($bits(nv_pg_pend_t))
-  ) u_pend (
-      .clk  (clk),
-      .we   (sweeping || t2_valid),
-      .waddr(t2_waddr),
-      .wdata(sweeping ? '0 : t2.pend),
-      .re   (t0_valid),
-      .raddr(t0_qpn),
-      .rdata(pend_rdata)
-  );
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    nv_ram_1r1w #(
-        .DEPTH(NQ),
-        .WIDTH($bits(nv_pg_lane_t))
-    ) u_lane (
-        .clk  (clk),
-        .we   (sweeping || (t2_valid && t2.lane_we[lane])),
-        .waddr(t2_waddr),
-        .wdata(sweeping ? '0 : t2.lane_wdata),
-        .re   (t0_valid),
-        .raddr(t0_qpn),
-        .rdata(lane_rdata[lane])
-    );
+  always_comb begin
+    state_wdata.ctl  = t2.ctl;
+    state_wdata.pend = t2.pend;
+    for (int lane = 0; lane < LANES; lane++) begin
+      state_wdata.lanes[lane] = t2.lane_we[lane] ? t2.lane_wdata : t2_lanes[lane];
+    end
   end
+
+  nv_ram_1r1w #(
+      .DEPTH(NQ),
+      .WIDTH($bits(state_t))
+  ) u_state (
+      .clk  (clk),
+      .we   (sweeping || t2_valid),
+      .waddr(t2_waddr),
+      .wdata(sweeping ? '0 : state_wdata),
+      .re   (t0_valid),
+      .raddr(t0_qpn),
+      .rdata(state_rdata)
+  );
+
+  assign ctl_rdata  = state_rdata.ctl;
+  assign pend_rdata = state_rdata.pend;
+  assign lane_rdata = state_rdata.lanes;
 
   nv_ram_1r1w #(
       .DEPTH(NQ),
@@ -331,11 +332,33 @@ module nv_pkt_gen_table
     t1.msn       <= instr.msn;
     t1.slot      <= instr.slot;
     t1.mtu_log   <= instr.mtu_log;
-    t1.mask      <= t0_mask;
-    t1.has_slot  <= pop_retx;
-    t1.retx_slot <= retx_pop_slot;
+    t1.mask      <= instr.mask;
+    t1.has_id    <= pop_reserve;
+    t1.read_id   <= pop_id;
+    t1.fwd_t2    <= t1_valid && (t1.qpn == t0_qpn);
+    t1.fwd_wb    <= t2_valid && (t2.qpn == t0_qpn);
     t1.snoop_hit <= t7_write && (t7_qpn == t0_qpn);
     t1.snoop     <= t7_next;
+  end
+
+  // T1 REBASE
+  // Resend mask moved from base psn_a to base psn_c
+  psn_t  rebase_dist;
+  psn_t  rebase_back;
+  sack_t t1_mask;
+
+  assign rebase_dist = t1.psn_a - t1.psn_c;
+  assign rebase_back = t1.psn_c - t1.psn_a;
+
+  always_comb begin
+    t1_mask = '0;
+    if (!rebase_dist[PSN_W-1]) begin
+      if (rebase_dist < psn_t'(MASK_W)) begin
+        t1_mask = t1.mask << rebase_dist[SHIFT_W-1:0];
+      end
+    end else if (rebase_back < psn_t'(MASK_W)) begin
+      t1_mask = t1.mask >> rebase_back[SHIFT_W-1:0];
+    end
   end
 
   // T1 FORWARDING
@@ -346,8 +369,9 @@ module nv_pkt_gen_table
   nv_pg_next_t             f_next;
   nv_pg_lane_t [LANES-1:0] f_lanes;
 
-  assign fwd_t2 = t2_valid && (t2.qpn == t1.qpn);
-  assign fwd_wb = wb_valid && (wb_qpn == t1.qpn);
+  // The matches are taken a cycle early, when this op was at T0 and the others one stage behind.
+  assign fwd_t2 = t1.fwd_t2;
+  assign fwd_wb = t1.fwd_wb;
   assign f_ctl  = fwd_t2 ? t2.ctl : (fwd_wb ? wb_ctl : ctl_rdata);
   assign f_pend = fwd_t2 ? t2.pend : (fwd_wb ? wb_pend : pend_rdata);
 
@@ -418,7 +442,7 @@ module nv_pkt_gen_table
       OPK_UPDATE: begin
         n_ctl.tx_limit = t1.psn_b;
         n_ctl.una      = t1.psn_c;
-        n_pend.mask    = kept_mask | (f_ctl.enabled ? t1.mask : '0);
+        n_pend.mask    = kept_mask | (f_ctl.enabled ? t1_mask : '0);
       end
       OPK_PROBE: begin
         if (f_ctl.enabled) begin
@@ -467,10 +491,8 @@ module nv_pkt_gen_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t2_valid <= 1'b0;
-      wb_valid <= 1'b0;
     end else begin
       t2_valid <= t1_valid;
-      wb_valid <= t2_valid;
     end
   end
 
@@ -487,11 +509,10 @@ module nv_pkt_gen_table
     t2.pick_probe <= n_pick_probe;
     t2.pick_bit   <= n_pick_bit;
     t2.push_retx  <= t1_valid && n_push_retx;
-    t2.has_slot   <= t1.has_slot || retx_reserve_fast;
-    t2.retx_slot  <= t1.has_slot ? t1.retx_slot : retx_free_first;
+    t2.has_id     <= t1.has_id || retx_reserve_fast;
+    t2.read_id    <= t1.has_id ? t1.read_id : retx_free_first;
     t2.open_psn   <= t1.psn_a;
     t2_lanes      <= f_lanes;
-    wb_qpn        <= t2.qpn;
     wb_ctl        <= t2.ctl;
     wb_pend       <= t2.pend;
     wb_lane_we    <= t2.lane_we;
@@ -558,8 +579,8 @@ module nv_pkt_gen_table
     t3_in.ctl       = t2.ctl;
     t3_in.next      = (t7_write && (t7_qpn == t2.qpn)) ? t7_next : t2.next;
     t3_in.open_psn  = t2.open_psn;
-    t3_in.has_slot  = t2.has_slot;
-    t3_in.retx_slot = t2.retx_slot;
+    t3_in.has_id    = t2.has_id;
+    t3_in.read_id   = t2.read_id;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -667,7 +688,7 @@ module nv_pkt_gen_table
 
   assign commit_valid      = data_ok || retx_ok;
   assign commit.retx       = !data_ok;
-  assign commit.slot       = s7.retx_slot;
+  assign commit.id         = s7.read_id;
   assign commit.qpn        = qpn_t'(s7.qpn);
   assign commit.psn        = s7.psn;
   assign commit.msn        = loc_msn;
@@ -681,9 +702,8 @@ module nv_pkt_gen_table
   assign commit.lines1     = loc_split ? lines_to_page : lines_total;
   assign commit.lines      = lines_total;
 
-  assign data_release      = s7_data && !data_ok;
-  assign retx_release      = s7_valid && s7.has_slot && !retx_ok;
-  assign retx_release_slot = s7.retx_slot;
+  assign id_release        = s7_valid && s7.has_id && !commit_valid;
+  assign id_release_slot   = s7.read_id;
   assign flush_mark_valid  = s7_valid && (s7.kind == OPK_FLUSH);
   assign flush_mark_qpn    = qpn_t'(s7.qpn);
 
@@ -709,9 +729,12 @@ module nv_pkt_gen_table
     s7_data && s7.issue && !s7.killed && (s7.psn == s7.next.tx_next) |-> loc_found);
   a_one_fast_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retx_reserve_fast && retx_reserve_pop |-> (retx_fast_slot != retx_pop_slot));
-  a_turn_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) retx_live |-> s7.has_slot);
+    retx_reserve_fast && pop_reserve |-> (retx_fast_slot != pop_id));
+  a_turn_has_id :
+  assert property (@(posedge clk) disable iff (!rst_n) (retx_live || s7_data) |-> s7.has_id);
+  a_fast_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retx_reserve_fast |-> (int'(retx_avail) >= 1));
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module tb_pktgen;
   localparam real CLOCK_NS = 3.125;
   localparam real WIRE_OVERHEAD = 24.0;  // preamble, FCS and gap per frame
   localparam real LINE_RATE_GBPS = 200.0;
+  localparam real TABLE_RATE_MIN = 0.75;  // table instructions taken a cycle while turns wait
 
   typedef logic [7:0] bytes_t[$];
 
@@ -30,6 +31,7 @@ module tb_pktgen;
   typedef struct {
     int unsigned qpn;
     int unsigned psn;
+    int unsigned high;
     int unsigned msn;
     logic [63:0] sack;
   } ack_t;
@@ -290,7 +292,8 @@ module tb_pktgen;
     f.push_back(8'h00);
     for (int i = 2; i >= 0; i--) f.push_back(8'(a.psn >> (8 * i)));
     put16(f, a.msn);
-    for (int i = 0; i < 6; i++) f.push_back(8'h00);
+    for (int i = 0; i < 3; i++) f.push_back(8'h00);
+    for (int i = 2; i >= 0; i--) f.push_back(8'(a.high >> (8 * i)));
     for (int i = 7; i >= 0; i--) f.push_back(a.sack[8*i+:8]);
   endfunction
 
@@ -675,11 +678,13 @@ module tb_pktgen;
     ack_t          a;
     a.qpn  = q_qpn[idx];
     a.psn  = $urandom() & PSN_MASK;
+    a.high = $urandom() & PSN_MASK;
     a.msn  = $urandom() & 32'hFFFF;
     a.sack = {$urandom(), $urandom()};
     ack_exp.push_back(a);
     x       = blank(GI_ACK, idx);
     x.psn_a = psn_t'(a.psn);
+    x.psn_b = psn_t'(a.high);
     x.msn   = msn_t'(a.msn);
     x.mask  = a.sack;
     send(x);
@@ -763,7 +768,7 @@ module tb_pktgen;
     if (trace && dut.u_table.commit_valid) begin
       $display(
           "%0d COMMIT retx %0d slot %0d qpn %0d psn %06h npkts %0d lines %0d lines1 %0d split %0d addr %h bytes %0d",
-          cycle, dut.commit.retx, dut.commit.slot, dut.commit.qpn, dut.commit.psn,
+          cycle, dut.commit.retx, dut.commit.id, dut.commit.qpn, dut.commit.psn,
           dut.commit.npkts, dut.commit.lines, dut.commit.lines1, dut.commit.split,
           dut.u_table.loc_addr, dut.u_table.loc_bytes);
     end
@@ -1239,7 +1244,7 @@ module tb_pktgen;
       x.psn_b = psn_t'(q_limit[idx]);
       x.psn_c = psn_t'(q_una[idx]);
       x.mask  = 64'd1;
-      if (dut.u_read.data_pop_ok) begin
+      if (dut.u_read.pool_ok) begin
         $display("note: new-data reads not at their limit at sample %0d", s);
       end
       begin
@@ -1303,6 +1308,161 @@ module tb_pktgen;
     drain(idx, idx, 200000);
   endtask
 
+
+  // Close a QP of an earlier phase, so the next phase opens it afresh.
+  task automatic close_qp(input int idx);
+    longint start;
+    if (!q_open[idx]) return;
+    flush(idx);
+    start = cycle;
+    while (q_flushing[idx] && (cycle - start < 20000)) @(posedge clk);
+    if (q_flushing[idx]) begin
+      $error("flush of QP %0d not done", q_qpn[idx]);
+      errors++;
+    end
+  endtask
+
+  // Filler: a GI_UPDATE that changes nothing, for one of the idle QPs, whenever the queue runs low
+  bit filler_on = 1'b0;
+  int filler_first;
+  int filler_last;
+
+  always @(posedge clk) begin
+    if (filler_on && (items.size() < 2)) begin
+      int            idx;
+      nv_gen_instr_t x;
+      idx     = $urandom_range(filler_first, filler_last);
+      x       = blank(GI_UPDATE, idx);
+      x.psn_a = psn_t'(q_una[idx]);
+      x.psn_b = psn_t'(q_limit[idx]);
+      x.psn_c = psn_t'(q_una[idx]);
+      void'(post_instr(x));
+    end
+  end
+
+  // One QP sends while other QPs' table instructions arrive every cycle.
+  task automatic phase_instr_stream(input int idx, input int unsigned mtu_log);
+    longint bytes0;
+    longint frames0;
+    longint start;
+    longint offered;
+    longint taken;
+    real    gbps;
+    real    rate;
+    lat_min    = 318;
+    lat_max    = 322;
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    for (int i = 13; i <= 15; i++) close_qp(i);
+    for (int i = 14; i <= 15; i++) open_qp(i, $urandom() & PSN_MASK, 10);
+    open_qp(idx, $urandom() & PSN_MASK, mtu_log);
+    filler_first = 14;
+    filler_last  = 15;
+    filler_on    = 1'b1;
+    for (int m = 0; m < 8; m++) post(idx, 65536, (64'(idx) << 36) + 64'(m) * 64'h1_0000);
+    idle(1500);
+    bytes0  = tx_bytes;
+    frames0 = tx_frames;
+    start   = cycle;
+    offered = 0;
+    taken   = 0;
+    while (cycle - start < 4000) begin
+      if (pdist(q_next_new[idx], q_una[idx]) > 16) begin
+        update(idx, q_next_new[idx], q_next_new[idx], '0);
+        for (int m = 0; m < 4; m++) begin
+          retire_msgs(idx);
+          if (q_msgs[idx].size() < SQ_SLOTS)
+            post(idx, 65536, (64'(idx) << 36) + 64'(q_sq_next[idx]) * 64'h1_0000);
+        end
+      end
+      @(posedge clk);
+      if (instr_valid && (instr.op != GI_ACK)) begin
+        offered++;
+        if (instr_ready) taken++;
+      end
+    end
+    gbps = (real'(tx_bytes - bytes0) + WIRE_OVERHEAD * real'(tx_frames - frames0)) * 8.0 /
+        (real'(cycle - start) * CLOCK_NS);
+    rate = real'(taken) / real'(cycle - start);
+    $display("instruction stream at MTU %0d: %0d frames, %0.1f Gb/s on the wire, %0.2f of %0.2f table instructions a cycle taken",
+             1 << mtu_log, tx_frames - frames0, gbps, rate, real'(offered) / real'(cycle - start));
+    if (gbps < LINE_RATE_GBPS) begin
+      $error("transmit rate %0.1f Gb/s under %0.1f Gb/s with an instruction every cycle", gbps,
+             LINE_RATE_GBPS);
+      errors++;
+    end
+    if (rate < TABLE_RATE_MIN) begin
+      $error("%0.2f table instructions taken a cycle, under %0.2f", rate, TABLE_RATE_MIN);
+      errors++;
+    end
+    filler_on = 1'b0;
+    drain(idx, idx, 200000);
+  endtask
+
+  // Every QP goes back 64 PSNs at once; resends must use the whole read pool and keep the
+  // wire busy at line rate, one host latency aside.
+  task automatic phase_go_back(input int first, input int last, input int latency);
+    longint start;
+    longint finish;
+    longint bytes0;
+    longint frames0;
+    longint bound;
+    int     peak;
+    int     total;
+    real    gbps;
+    lat_min    = latency - 2;
+    lat_max    = latency + 2;
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    for (int idx = first; idx <= last; idx++) begin
+      close_qp(idx);
+      open_qp(idx, $urandom() & PSN_MASK, 12);
+      for (int m = 0; m < 4; m++) post(idx, 65536, (64'(idx) << 36) + 64'(m) * 64'h1_0000);
+    end
+    start = cycle;
+    for (int idx = first; idx <= last; idx++) begin
+      while ((q_next_new[idx] != q_snd_end[idx]) && (cycle - start < 200000)) @(posedge clk);
+    end
+    while (outstanding_ars != 0) @(posedge clk);
+    idle(100);
+    total   = 0;
+    bytes0  = tx_bytes;
+    frames0 = tx_frames;
+    start   = cycle;
+    for (int idx = first; idx <= last; idx++) begin
+      update(idx, q_una[idx], q_una[idx], '1);
+      total += 64;
+    end
+    peak = 0;
+    while ((cycle - start < 2000000)) begin
+      bit busy;
+      busy = 1'b0;
+      for (int idx = first; idx <= last; idx++) busy |= (q_pending[idx] != 0);
+      if (!busy) break;
+      if (outstanding_ars > peak) peak = outstanding_ars;
+      @(posedge clk);
+    end
+    finish = cycle;
+    // Wire time of the resends at line rate, plus two read latencies
+    bound = longint'(real'(total) * (4096.0 + real'(nv_pkt_gen_pkg::DATA_HDR_END) + WIRE_OVERHEAD) * 8.0 /
+                     (LINE_RATE_GBPS * CLOCK_NS)) + 2 * latency;
+    gbps = (real'(tx_bytes - bytes0) + WIRE_OVERHEAD * real'(tx_frames - frames0)) * 8.0 /
+        (real'(finish - start) * CLOCK_NS);
+    $display("go-back of %0d QPs x 64 PSNs at %0d cycles read latency: %0d cycles (bound %0d), %0.1f Gb/s, %0d reads outstanding at most",
+             last - first + 1, latency, finish - start, bound, gbps, peak);
+    if (finish - start > bound) begin
+      $error("go-back took %0d cycles, over %0d", finish - start, bound);
+      errors++;
+    end
+    if (peak < int'(CFG.max_reads)) begin
+      $error("resends held at most %0d reads, under the pool of %0d", peak, CFG.max_reads);
+      errors++;
+    end
+    drain(first, last, 400000);
+  endtask
+
   initial begin
     int unsigned seed;
     for (int idx = 0; idx < MAXQ; idx++) begin
@@ -1344,6 +1504,9 @@ module tb_pktgen;
     phase_retx_latency();
     phase_throughput(10, 12, 8);
     phase_throughput(11, 8, 4);
+    phase_instr_stream(13, 12);
+    phase_go_back(8, 15, 320);
+    phase_go_back(8, 15, 1600);
     idle(200);
 
     if (ack_exp.size() != 0) begin

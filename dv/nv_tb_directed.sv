@@ -145,17 +145,26 @@ package nv_tb_directed_pkg;
     endfunction
   endclass
 
-  // Drops every frame to the listed QPs in both directions while down is set
+  // Drops every frame to the listed QPs in both directions while down is set,
+  // and counts the resends of the other QPs
   class nv_tb_peer_down_filter extends nv_tb_link_filter;
     bit dead[2][int];
     bit down = 1;
     int dropped;
+    int dropped_data;
+    int healthy_resent;
+    bit seen[2][int][int];
 
     virtual function int judge(int src, const ref byte unsigned bytes[$], input bit is_data, input bit is_ack,
                                input int dest_qpn, input int psn);
       if (down && dead[src].exists(dest_qpn)) begin
         dropped++;
+        if (is_data) dropped_data++;
         return LINK_DROP;
+      end
+      if (is_data && !dead[src].exists(dest_qpn)) begin
+        if (seen[src].exists(dest_qpn) && seen[src][dest_qpn].exists(psn)) healthy_resent++;
+        else seen[src][dest_qpn][psn] = 1;
       end
       return LINK_PASS;
     endfunction
@@ -482,10 +491,12 @@ package nv_tb_directed_pkg;
       full_window(5, 9, 16);
       wait_idle("loss_burst");
       counter(0, "PP_TIMEOUTS", timeouts);
-      $display("figure: loss_burst %0d consecutive data packets dropped, %0d resent, %0d sender timeouts (limit 49)",
+      $display("figure: loss_burst %0d consecutive data packets dropped, %0d resent, %0d sender timeouts (limit 2)",
                filter.dropped_new, links[0].retransmitted, timeouts);
       if (filter.dropped_new != 100) tb_error($sformatf("loss_burst: dropped %0d packets, not 100", filter.dropped_new));
-      if (timeouts >= 50) tb_error($sformatf("loss_burst: %0d timeouts for a burst of 100", timeouts));
+      if (timeouts > 2) tb_error($sformatf("loss_burst: %0d timeouts for a burst of 100", timeouts));
+      if (links[0].retransmitted > 150)
+        tb_error($sformatf("loss_burst: %0d resent for 100 lost, above 1.5 a loss", links[0].retransmitted));
     endtask
 
     task test_peer_down();
@@ -494,6 +505,7 @@ package nv_tb_directed_pkg;
       longint unsigned healthy_cycles;
       longint unsigned bound;
       int healthy_pending;
+      longint healthy_lost;
       host_cq_setup(0, 0, 10);
       host_cq_setup(1, 0, 10);
       check_packet_count = 0;
@@ -543,10 +555,16 @@ package nv_tb_directed_pkg;
         expect_qp_state(1, 400 + i, QP_STATE_ERROR, ST_RETRY_EXCEEDED);
       end
       filter.down = 0;
+      healthy_lost = links[0].lost + links[1].lost - filter.dropped_data;
       $display("figure: peer_down healthy QPs done in %0d cycles (bound %0d), every entry completed after %0d cycles, %0d frames dropped",
                healthy_cycles, bound, cycle - start, filter.dropped);
+      $display("figure: peer_down healthy QPs lost %0d data packets and resent %0d (limit 1.5 a loss)",
+               healthy_lost, filter.healthy_resent);
       if (healthy_cycles > bound)
         tb_error($sformatf("peer_down: healthy QPs took %0d cycles, bound %0d", healthy_cycles, bound));
+      if (real'(filter.healthy_resent) > 1.5 * real'(healthy_lost))
+        tb_error($sformatf("peer_down: healthy QPs resent %0d packets for %0d lost", filter.healthy_resent,
+                           healthy_lost));
     endtask
 
     task test_queued_retx_refill();

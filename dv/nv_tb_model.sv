@@ -418,9 +418,14 @@ package nv_tb_model_pkg;
         if (sender != null && sender.opened) begin
           logic [23:0] done = psn - sender.sq_psn;
           logic [23:0] posted = sender.next_psn - sender.sq_psn;
+          logic [23:0] high_done = 24'(be(frame, 55, 3)) + 24'd1 - sender.sq_psn;
           if (done > posted)
             tb_error($sformatf("%s ACKs PSN %06h, beyond the %0d PSNs QP %0d of engine %0d has posted",
                                where, psn, posted, dest_qpn, 1 - engine));
+          // Highest PSN received: from the cumulative PSN - 1 to the last PSN posted
+          if (high_done < done || high_done > posted)
+            tb_error($sformatf("%s reports highest PSN %06h outside [%06h, last posted] of QP %0d",
+                               where, be(frame, 55, 3), 24'(psn - 1), dest_qpn));
           if (be(frame, 50, 2) > sender.messages.size())
             tb_error($sformatf("%s confirms %0d messages, only %0d posted", where, be(frame, 50, 2),
                                sender.messages.size()));

@@ -7,7 +7,7 @@ all: protocol dispatch
 
 $(BUILD)/%.c: %.m
 	mkdir -p $(BUILD)
-	rumur --deadlock-detection $(DEADLOCK_$*) --output $@ $<
+	rumur --threads $(THREADS) --deadlock-detection $(DEADLOCK_$*) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
 	cc $(CFLAGS) -o $@ $<
@@ -18,6 +18,6 @@ DEADLOCK_protocol := stuck
 DEADLOCK_dispatch := stuttering
 
 protocol dispatch: %: $(BUILD)/%
-	$(BUILD)/$* --threads $(THREADS) > $(BUILD)/$*.log 2>&1; status=$$?; \
+	$(BUILD)/$* > $(BUILD)/$*.log 2>&1; status=$$?; \
 	  tail -6 $(BUILD)/$*.log; \
 	  grep -q "No error found" $(BUILD)/$*.log && test $$status -eq 0

@@ -5,7 +5,7 @@ const
   NPKT: 4;            -- PSNs 0..3
   NMSG: 2;            -- message 0 is PSNs 0..1, message 1 is PSNs 2..3
   WINDOW: 4;          -- packets in flight and receive window
-  MAP: 3;             -- SACK bits above the cumulative PSN
+  MAP: 2;             -- SACK bits above the cumulative PSN, short of the window
   DUP_THRESH: 2;
   COALESCE: 2;
   RETRY_LIMIT: 7;
@@ -15,6 +15,8 @@ const
   SPURIOUS_MAX: 1;    -- timer expiries while frames are still in flight
   SKIP_MAX: 1;        -- RX_COMPLETE events skipped for want of a credit
   GEN_MOD: 4;
+  FAULT_MAX: 15;      -- saturation of the timeout count
+  PAID_MAX: 4;        -- ACK overflows kept as credit, more count as this many
 
 type
   psn_t: 0..NPKT;
@@ -31,6 +33,7 @@ type
     valid: boolean;
     cum: psn_t;
     sack: sack_t;
+    top: psn_t;       -- highest PSN received plus one, cum when none above
     conf: msn_t;
   end;
 
@@ -57,6 +60,7 @@ var
   timer_on: boolean;
   gen: gen_t;
   failed: boolean;
+  unpaid: -PAID_MAX..FAULT_MAX;  -- timeouts that counted a retry less ACKs lost to a full channel
 
   -- timer and its queued expiry
   armed: boolean;
@@ -140,11 +144,16 @@ begin
       for j: 0..MAP-1 do
         ach[i].sack[j] := (rcv_nxt + 1 + j < NPKT) & bitmap[(rcv_nxt + 1 + j) % NPKT];
       endfor;
+      ach[i].top := rcv_nxt;
+      for p: pidx_t do
+        if bitmap[p] then ach[i].top := p + 1; endif;
+      endfor;
       ach[i].conf := conf;
       done := true;
     endif;
   endfor;
   -- a full ACK channel loses the frame, as a congested link would
+  if !done & unpaid > -PAID_MAX then unpaid := unpaid - 1; endif;
   ack_count := 0;
 end;
 
@@ -159,6 +168,7 @@ begin
   ach[i].valid := false;
   undefine ach[i].cum;
   undefine ach[i].sack;
+  undefine ach[i].top;
   undefine ach[i].conf;
 end;
 
@@ -177,14 +187,15 @@ begin
 end;
 
 -- SENDER: ACK
-procedure sender_ack(cum: psn_t; sack: sack_t; c: msn_t);
-var progress: boolean; above: 0..NPKT; any_above: boolean; hi: psn_t; marked: boolean;
+procedure sender_ack(cum: psn_t; sack: sack_t; top: psn_t; c: msn_t);
+var progress: boolean; above: 0..NPKT; hi: psn_t; marked: boolean;
 begin
   if failed then return; endif;
   if cum < snd_una | cum > snd_nxt then
     return;  -- old ACK, ignored and counted
   endif;
   assert cum <= tx_next "ACK beyond the PSNs sent";
+  assert top >= cum & top <= tx_next "highest PSN received beyond the PSNs sent";
   assert c <= NMSG "confirmed count beyond the messages posted";
 
   progress := cum != snd_una | c > msn_una;
@@ -211,11 +222,11 @@ begin
     if p >= snd_una & p < snd_nxt & p < snd_una + MAP + 1 & !board[p] &
        (!rec_valid | p > rec_psn) then
       above := 0;
-      any_above := false;
       for q: pidx_t do
-        if q > p & board[q] then above := above + 1; any_above := true; endif;
+        if q > p & board[q] then above := above + 1; endif;
       endfor;
-      if above >= DUP_THRESH | (burst_valid & p < burst_psn & any_above) then
+      -- after a timeout, every hole below the receiver's highest PSN
+      if above >= DUP_THRESH | (burst_valid & p < burst_psn & p + 1 < top) then
         pend[p] := true;
         marked := true;
         hi := p;
@@ -237,7 +248,7 @@ end;
 
 -- SENDER: TIMEOUT
 procedure sender_timeout(g: gen_t);
-var hi: psn_t; marked: boolean;
+var hi: psn_t; marked: boolean; any_board: boolean;
 begin
   if failed then return; endif;
   if g != gen | !timer_on then
@@ -246,11 +257,13 @@ begin
   assert msn_una != NMSG "timer running with everything confirmed";
 
   if snd_una != snd_nxt then
-    if tx_next = snd_una then
+    -- new data not yet sent: restart only
+    if tx_next != snd_nxt then
       timer_start();
       return;
     endif;
     retries := retries + 1;
+    if unpaid < FAULT_MAX then unpaid := unpaid + 1; endif;
     if retries > RETRY_LIMIT then
       failed := true;
       timer_cancel();
@@ -269,14 +282,26 @@ begin
       if marked then rec_valid := true; rec_psn := hi; endif;
       stalls := 0;
     else
-      pend[snd_una] := true;
-      rec_valid := true;
-      rec_psn := snd_una;
+      any_board := false;
+      for p: pidx_t do
+        if p >= snd_una & board[p] then any_board := true; endif;
+      endfor;
+      if any_board then
+        pend[snd_una] := true;
+        rec_valid := true;
+        rec_psn := snd_una;
+      else
+        -- nothing known above snd_una: the last PSN sent draws the receiver's highest
+        probe[tx_next - 1] := true;
+        rec_valid := false;
+        undefine rec_psn;
+      endif;
     endif;
     burst_valid := true;
     burst_psn := tx_next;
   else
     retries := retries + 1;
+    if unpaid < FAULT_MAX then unpaid := unpaid + 1; endif;
     if retries > RETRY_LIMIT then
       failed := true;
       timer_cancel();
@@ -330,7 +355,7 @@ begin
   endfor;
   rec_valid := false; undefine rec_psn;
   burst_valid := false; undefine burst_psn;
-  retries := 0; stalls := 0; failed := false;
+  retries := 0; stalls := 0; failed := false; unpaid := 0;
   gen := 0; timer_on := true; armed := true;
   tq_valid := false; undefine tq_gen;
   tx_next := 0;
@@ -379,11 +404,11 @@ ruleset i: cidx_t do
   end;
 
   rule "deliver ack" ach[i].valid ==>
-  var cum: psn_t; sack: sack_t; c: msn_t;
+  var cum: psn_t; sack: sack_t; top: psn_t; c: msn_t;
   begin
-    cum := ach[i].cum; sack := ach[i].sack; c := ach[i].conf;
+    cum := ach[i].cum; sack := ach[i].sack; top := ach[i].top; c := ach[i].conf;
     clear_ack(i);
-    sender_ack(cum, sack, c);
+    sender_ack(cum, sack, top, c);
   end;
 
   rule "drop data" dch[i].valid & losses < LOSS_MAX ==>
@@ -469,3 +494,5 @@ invariant "no packet placed twice" forall p: pidx_t do written[p] <= 1 end;
 invariant "bounded faults never fail the QP" !failed;
 invariant "confirmed messages were placed"
   forall p: pidx_t do msg_of(p) >= conf | (written[p] = 1 & !wr_pend[p]) end;
+invariant "every timeout is paid for by a fault"
+  unpaid <= losses + skips + spurious;

@@ -185,7 +185,7 @@ module nv_pipeline
     gi_entry.op          = s4.gi.op;
     gi_entry.qpn         = s4.qpn;
     gi_entry.psn_a       = s4.gi.psn_a;
-    gi_entry.psn_b       = s4.ctx.snd_nxt;
+    gi_entry.psn_b       = (s4.gi.op == GI_ACK) ? s4.ctx.rcv_high : s4.ctx.snd_nxt;
     gi_entry.psn_c       = s4.ctx.snd_una;
     gi_entry.mask        = s4.gi.mask;
     gi_entry.msn         = s4.gi.msn;

@@ -34,7 +34,7 @@ package nv_pipeline_pkg;
   } nv_pp_state_e;
 
   localparam int unsigned CTX_USED_W = 2 + MTU_LOG_W + 3 * PSN_W + 2 * MSN_W + 2 * IDX_W + SQ_SLOTS
-      + SB_W + 2 * (1 + PSN_W) + RETRY_W + STALL_W + TICK_W + GEN_W + 1 + ACK_CNT_W;
+      + SB_W + 2 * (1 + PSN_W) + RETRY_W + STALL_W + TICK_W + GEN_W + 1 + ACK_CNT_W + 1 + PSN_W;
 
   typedef struct packed {
     logic [CTX_W-CTX_USED_W-1:0] spare;
@@ -59,6 +59,8 @@ package nv_pipeline_pkg;
     gen_t gen;
     logic timer_on;
     logic [ACK_CNT_W-1:0] ack_count;
+    logic high_valid;
+    psn_t rcv_high;  // highest PSN received, for the ACK
   } nv_pp_ctx_t;
 
   // COUNTER PULSES CARRIED DOWN THE STAGES
@@ -111,6 +113,7 @@ package nv_pipeline_pkg;
     off_t rec_off;  // offsets at or below this were resent in the round
     logic burst_open;
     off_t burst_off;  // offsets below this are below burst_psn
+    off_t high_off;  // offsets below this are below the receiver's highest PSN
     logic walk;  // complete SQ entries
     step_t walk_count;  // messages confirmed by the ACK
     slot_mask_t walk_flags;  // lenerr rotated to start at sq_una

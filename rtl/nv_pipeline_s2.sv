@@ -81,8 +81,13 @@ module nv_pipeline_s2
   logic rec_open;
   logic burst_open;
 
+  psn_t high_gap;
+  off_t high_off;
+
   assign rec_gap    = ctx.rec_psn - rx_ack.cum_psn;
   assign burst_gap  = ctx.burst_psn - rx_ack.cum_psn;
+  assign high_gap   = rx_ack.high_psn - rx_ack.cum_psn;
+  assign high_off   = psn_lt(rx_ack.high_psn, rx_ack.cum_psn) ? '0 : cap_offset(high_gap);
   assign rec_open   = ctx.rec_valid && !psn_lt(ctx.rec_psn, rx_ack.cum_psn);
   assign burst_open = ctx.burst_valid && psn_lt(rx_ack.cum_psn, ctx.burst_psn);
 
@@ -147,17 +152,19 @@ module nv_pipeline_s2
   logic                tmo_waiting;
   logic                tmo_fatal;
   logic                tmo_go_back;
+  logic                tmo_tail;
   logic  [RETRY_W-1:0] retries_next;
   logic  [STALL_W-1:0] stalls_next;
   tick_t               rto_double;
 
   assign tmo_current  = (timeout.gen == ctx.gen) && ctx.timer_on;
   assign tmo_flight   = (flight != '0);
-  assign tmo_waiting  = tmo_flight && (txn_psn == ctx.snd_una);
+  assign tmo_waiting  = tmo_flight && (txn_psn != ctx.snd_nxt);
   assign retries_next = ctx.retries + 1'b1;
   assign tmo_fatal    = (retries_next > RETRY_W'(retry_limit));
   assign stalls_next  = ctx.stalls + 1'b1;
   assign tmo_go_back  = (stalls_next >= STALL_W'(STALLS_GO_BACK));
+  assign tmo_tail     = !tmo_go_back && (ctx.scoreboard == '0);
   assign rto_double   = (ctx.rto > (RTO_MAX >> 1)) ? RTO_MAX : (ctx.rto << 1);
 
   // RECEIVER ACK COALESCING
@@ -169,10 +176,32 @@ module nv_pipeline_s2
   assign rx_accepted    = (rx_data.outcome == RXO_ACCEPTED);
   assign rx_send        = rx_data.ack_now || (rx_accepted && (ack_count_next >= ack_coalesce));
 
+  // RECEIVER HIGHEST PSN
+  // The event carries bits 8:0 of the packet's PSN. A placed PSN lies at most
+  // 255 above the new rcv_nxt or at most 256 below it, so the 9-bit difference
+  // tells the two apart.
+  logic [8:0] rx_offset;
+  logic       rx_placed;
+  logic       rx_above;
+  psn_t       rx_candidate;
+  psn_t       rx_high;
+  psn_t       cpl_candidate;
+  psn_t       cpl_high;
+
+  assign rx_offset     = rx_data.psn_low - rx_data.rcv_nxt[8:0];
+  assign rx_placed     = rx_accepted || (rx_data.outcome == RXO_LENGTH_ERROR);
+  assign rx_above      = rx_placed && !rx_offset[8] && (rx_offset != '0);
+  assign rx_candidate  = rx_above ? rx_data.rcv_nxt + PSN_W'(rx_offset) : rx_data.rcv_nxt - 1'b1;
+  assign rx_high       = (ctx.high_valid && psn_lt(rx_candidate, ctx.rcv_high)) ?
+      ctx.rcv_high : rx_candidate;
+  assign cpl_candidate = rx_complete.rcv_nxt - 1'b1;
+  assign cpl_high      = (ctx.high_valid && psn_lt(cpl_candidate, ctx.rcv_high)) ?
+      ctx.rcv_high : cpl_candidate;
+
   // UNUSED FIELDS
   logic unused_fields;
 
-  assign unused_fields = ^{rx_data.spare, rx_complete.spare, rx_ack.spare, send_wqe.spare,
+  assign unused_fields = ^{rx_data.spare, rx_complete.spare, send_wqe.spare,
                            send_wqe.sq_idx[IDX_W-1:SLOT_W], timeout.spare, qp_cmd.spare,
                            post_psns[LEN_W-1:PSN_W]};
 
@@ -188,6 +217,7 @@ module nv_pipeline_s2
     next.hole_upper = cap_offset(flight);
     next.rec_off    = cap_offset(rec_gap);
     next.burst_off  = cap_offset(burst_gap);
+    next.high_off   = high_off;
     next.walk_count = conf_count[STEP_W-1:0];
     next.walk_flags = walk_flags;
     next.walk_zeros = walk_zeros;
@@ -219,6 +249,7 @@ module nv_pipeline_s2
             next.ctx.stalls      = '0;
             next.ctx.rto         = timeout_base;
             next.ctx.ack_count   = '0;
+            next.ctx.high_valid  = 1'b0;
             next.gi.op           = GI_OPEN;
             next.gi.psn_a        = qp_cmd.snd_psn;
             next.cr.kind         = CR_OPEN_DONE;
@@ -313,12 +344,13 @@ module nv_pipeline_s2
             next.ctx_we            = 1'b0;
             next.cnt.stale_timeout = 1'b1;
           end else begin
-            next.cnt.timeout = 1'b1;
             next.ctx.gen     = gen_next;
             next.tc.valid    = 1'b1;
             next.tc.op       = TC_START;
-            // A first packet still waiting in the generator only restarts the timer.
+            // New data still waiting in the generator only restarts the timer:
+            // the QP's ACKs then wait behind other QPs' packets, late, not lost.
             if (!tmo_waiting) begin
+              next.cnt.timeout = 1'b1;
               next.ctx.retries = retries_next;
               if (tmo_fatal) begin
                 next.ctx.state    = QP_FAILED;
@@ -334,10 +366,17 @@ module nv_pipeline_s2
                 next.ctx.burst_valid = 1'b1;
                 next.ctx.burst_psn   = txn_psn;
                 next.go_back         = tmo_go_back;
-                next.resend_una      = !tmo_go_back;
+                next.resend_una      = !tmo_go_back && !tmo_tail;
                 next.gi.valid        = 1'b1;
                 next.gi.op           = GI_UPDATE;
                 next.gi.psn_a        = ctx.snd_una;
+                // Nothing is known above snd_una, so the last PSN sent goes
+                // instead: its ACK carries the receiver's highest PSN.
+                if (tmo_tail) begin
+                  next.gi.op    = GI_PROBE;
+                  next.gi.psn_a = txn_psn - 1'b1;
+                  next.gi.mask  = sack_t'(1);
+                end
               end else begin
                 next.ctx.rto  = rto_double;
                 next.gi.valid = 1'b1;
@@ -351,6 +390,8 @@ module nv_pipeline_s2
 
         // RECEIVER
         EV_RX_DATA: begin
+          next.ctx.high_valid = 1'b1;
+          next.ctx.rcv_high   = rx_high;
           if (rx_send) begin
             next.ctx.ack_count = '0;
             next.gi.valid      = 1'b1;
@@ -360,18 +401,18 @@ module nv_pipeline_s2
             next.gi.msn        = rx_data.conf_msn;
           end else if (rx_accepted) begin
             next.ctx.ack_count = ack_count_next;
-          end else begin
-            next.ctx_we = 1'b0;
           end
         end
 
         EV_RX_COMPLETE: begin
-          next.ctx.ack_count = '0;
-          next.gi.valid      = 1'b1;
-          next.gi.op         = GI_ACK;
-          next.gi.psn_a      = rx_complete.rcv_nxt;
-          next.gi.mask       = rx_complete.sack;
-          next.gi.msn        = rx_complete.conf_msn;
+          next.ctx.high_valid = 1'b1;
+          next.ctx.rcv_high   = cpl_high;
+          next.ctx.ack_count  = '0;
+          next.gi.valid       = 1'b1;
+          next.gi.op          = GI_ACK;
+          next.gi.psn_a       = rx_complete.rcv_nxt;
+          next.gi.mask        = rx_complete.sack;
+          next.gi.msn         = rx_complete.conf_msn;
         end
 
         default: begin

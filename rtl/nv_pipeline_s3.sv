@@ -82,24 +82,23 @@ module nv_pipeline_s3
   end
 
   // RESEND MASK
-  sack_t above_set;
   sack_t in_flight;
   sack_t after_round;
   sack_t before_burst;
+  sack_t below_high;
   sack_t holes;
   sack_t resend;
-
-  assign above_set = any_above(scoreboard);
 
   always_comb begin
     for (int unsigned j = 0; j < SB_W; j++) begin
       in_flight[j]    = (OFF_W'(j) < in.hole_upper);
       after_round[j]  = !in.rec_open || (OFF_W'(j) > in.rec_off);
       before_burst[j] = in.burst_open && (OFF_W'(j) < in.burst_off);
+      below_high[j]   = (OFF_W'(j) < in.high_off);
     end
   end
 
-  assign holes = ~scoreboard & in_flight & after_round & (thresh_hit | (before_burst & above_set));
+  assign holes = ~scoreboard & in_flight & after_round & (thresh_hit | (before_burst & below_high));
 
   always_comb begin
     if (in.hole_scan) begin

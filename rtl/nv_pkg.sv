@@ -135,7 +135,8 @@ package nv_pkg;
   } nv_qp_cmd_e;
 
   typedef struct packed {
-    logic [19:0] spare;
+    logic [10:0] spare;
+    logic [8:0] psn_low;  // bits 8:0 of the packet's PSN
     nv_rx_outcome_e outcome;
     logic ack_now;       // placement asks for an ACK without coalescing
     msn_t conf_msn;      // messages past their completion point
@@ -151,7 +152,7 @@ package nv_pkg;
   } nv_ev_rx_complete_t;
 
   typedef struct packed {
-    logic [23:0] spare;
+    psn_t high_psn;      // highest PSN received, cum_psn - 1 when none above
     msn_t conf_msn;
     psn_t cum_psn;
     sack_t sack;
@@ -213,7 +214,7 @@ package nv_pkg;
     GI_POST = 3'd1,    // lane slot = start psn_a with message msn, tx_limit = psn_b
     GI_UPDATE = 3'd2,  // tx_limit = psn_b, snd_una copy = psn_c, merge mask at base psn_a
     GI_PROBE = 3'd3,   // resend psn_a even below the snd_una copy
-    GI_ACK = 3'd4,     // ACK frame: cumulative psn_a, SACK mask, confirmed count msn
+    GI_ACK = 3'd4,     // ACK frame: cumulative psn_a, highest received psn_b, SACK mask, count msn
     GI_FLUSH = 3'd5    // stop the QP's new data and resends, then report flush_done
   } nv_gen_op_e;
 

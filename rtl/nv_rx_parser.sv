@@ -107,6 +107,7 @@ module nv_rx_parser
     qpn_t  qpn;
     msn_t  conf_msn;
     psn_t  cum_psn;
+    psn_t  high_psn;
     sack_t sack;
   } ack_t;
 
@@ -461,6 +462,7 @@ module nv_rx_parser
           qpn: r5_frame.qpn,
           conf_msn: r5_frame.msn,
           cum_psn: r5_frame.psn,
+          high_psn: r5_frame.offset[PSN_W-1:0],  // ACK header bytes 13 to 15
           sack: r5_frame.sack
       };
 
@@ -500,6 +502,7 @@ module nv_rx_parser
     ack_ev.qpn                  = ack_out.qpn;
     ack_ev.body.rx_ack.conf_msn = ack_out.conf_msn;
     ack_ev.body.rx_ack.cum_psn  = ack_out.cum_psn;
+    ack_ev.body.rx_ack.high_psn = ack_out.high_psn;
     ack_ev.body.rx_ack.sack     = ack_out.sack;
   end
 

@@ -84,6 +84,7 @@ module nv_rx_placement
   pl_op_t                op;
   logic                  replay;
   pl_op_t                replay_op;
+  pl_op_t                replay_next;
   logic                  op_exit;
   logic    [  SLOTS-1:0] rqc_we;
   logic    [     QA-1:0] rqc_waddr;
@@ -119,6 +120,7 @@ module nv_rx_placement
       .op            (op),
       .replay        (replay),
       .replay_op     (replay_op),
+      .replay_next   (replay_next),
       .op_exit       (op_exit),
       .ev_count      (ev_count),
       .work_count    (work_count),
@@ -159,6 +161,7 @@ module nv_rx_placement
       .op          (op),
       .replay      (replay),
       .replay_op   (replay_op),
+      .replay_next(replay_next),
       .op_exit     (op_exit),
       .rqc_we      (rqc_we),
       .rqc_waddr   (rqc_waddr),
@@ -372,19 +375,47 @@ module nv_rx_placement
   logic                    fence_again;
   logic                    old_clear;
   logic                    trk_push;
+  logic                    track_issue;
+  logic                    track_issue_epoch;
+  logic                    track_pop;
+  logic                    track_pop_epoch;
+  logic                    track_done;
+  logic                    track_done_epoch;
 
   assign trk_push  = trk_valid && trk_ready;
   assign old_clear = (outstanding[!epoch] == '0);
+
+  // Counts from the tracking FIFO and the completion queue are taken a cycle
+  // late, which keeps the head's decision off the counter adders. The count can
+  // only run high then: a completion request is issued while its entry is
+  // still counted, and the two are delayed alike when the entry leaves.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_issue <= 1'b0;
+      track_pop   <= 1'b0;
+      track_done  <= 1'b0;
+    end else begin
+      track_issue <= issue_valid;
+      track_pop   <= pop_valid;
+      track_done  <= rcq_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    track_issue_epoch <= issue_epoch;
+    track_pop_epoch   <= pop_epoch;
+    track_done_epoch  <= rcq_done_epoch;
+  end
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       rise[e] = 3'(issue_op && (epoch == 1'(e)))
               + 3'(trk_push && (trk.epoch == 1'(e)))
-              + 3'(issue_valid && (issue_epoch == 1'(e)));
+              + 3'(track_issue && (track_issue_epoch == 1'(e)));
       fall[e] = 3'(retire_valid && (retire_epoch == 1'(e)))
               + 3'(done_valid && (done_epoch == 1'(e)))
-              + 3'(pop_valid && (pop_epoch == 1'(e)))
-              + 3'(rcq_done_valid && (rcq_done_epoch == 1'(e)));
+              + 3'(track_pop && (track_pop_epoch == 1'(e)))
+              + 3'(track_done && (track_done_epoch == 1'(e)));
     end
   end
 

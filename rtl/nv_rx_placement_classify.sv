@@ -144,7 +144,9 @@ module nv_rx_placement_classify
   end
 
   // CLASSIFICATION
-  psn_t distance;
+  // Every base candidate gets its own subtraction and window test, and the
+  // match only picks a result. A subtraction behind the base select would
+  // follow the tag compares or the RAM read.
   logic below;
   logic beyond;
   logic seen;
@@ -155,34 +157,47 @@ module nv_rx_placement_classify
 
   assign is_pkt   = (op.kind == PL_OP_PKT);
 
-  // The distance to each possible base is taken at once, which keeps the subtraction
-  // off the path through the base select.
-  psn_t distance_fresh;
-  psn_t distance_s8;
-  psn_t distance_s9;
-  psn_t distance_ram;
+  // Before rcv_nxt, or at or past rcv_nxt + WIN
+  function automatic logic [1:0] window_test(input psn_t psn, input psn_t rcv_nxt);
+    psn_t distance;
+    distance = psn - rcv_nxt;
+    return {distance[PSN_W-1], !distance[PSN_W-1] && (distance[PSN_W-1:WIN_W] != '0)};
+  endfunction
 
-  assign distance_fresh = op.psn - fresh_psn;
-  assign distance_s8    = op.psn - s8_state.rcv_nxt;
-  assign distance_s9    = op.psn - s9_state.rcv_nxt;
-  assign distance_ram   = op.psn - ram_state.rcv_nxt;
+  logic [PEND-1:0][1:0] test_fresh;
+  logic [1:0]           test_self;
+  logic [1:0]           test_s8;
+  logic [1:0]           test_s9;
+  logic [1:0]           test_ram;
+  logic [1:0]           test_ahead;
 
   always_comb begin
-    if (self_fresh) begin
-      distance = (op.kind == PL_OP_OPEN) ? '0 : op.psn;
-    end else if (|fresh) begin
-      distance = distance_fresh;
-    end else if (s8_hit) begin
-      distance = distance_s8;
-    end else if (s9_hit) begin
-      distance = distance_s9;
-    end else begin
-      distance = distance_ram;
+    test_ahead = '0;
+    for (int i = 0; i < PEND; i++) begin
+      test_fresh[i] = window_test(op.psn, (tags[i].kind == PL_OP_OPEN) ? tags[i].psn : '0);
+      test_ahead    = test_ahead | (fresh_first[i] ? test_fresh[i] : 2'b00);
     end
   end
 
-  assign below    = distance[PSN_W-1];
-  assign beyond   = !below && (distance[PSN_W-1:WIN_W] != '0);
+  assign test_self = window_test(op.psn, (op.kind == PL_OP_OPEN) ? op.psn : '0);
+  assign test_s8   = window_test(op.psn, s8_state.rcv_nxt);
+  assign test_s9   = window_test(op.psn, s9_state.rcv_nxt);
+  assign test_ram  = window_test(op.psn, ram_state.rcv_nxt);
+
+  always_comb begin
+    if (self_fresh) begin
+      {below, beyond} = test_self;
+    end else if (|fresh) begin
+      {below, beyond} = test_ahead;
+    end else if (s8_hit) begin
+      {below, beyond} = test_s8;
+    end else if (s9_hit) begin
+      {below, beyond} = test_s9;
+    end else begin
+      {below, beyond} = test_ram;
+    end
+  end
+
   assign slot_ok  = ram_rqc.valid && (ram_rqc.rq_idx == op.msn);
   assign too_long = ({1'b0, op.offset} + 33'(op.payload_len)) > {1'b0, ram_rqc.length};
 

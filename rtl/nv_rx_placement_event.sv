@@ -75,18 +75,12 @@ module nv_rx_placement_event
   logic                 cpl_merge;
   logic                 cpl_alloc;
   logic                 cpl_pop;
-  logic [  SLOT_IW-1:0] merge_index;
 
+  // An entry leaving in this cycle has read its count already.
   always_comb begin
-    cpl_match   = '0;
-    merge_index = '0;
     for (int i = 0; i < CPL_SLOTS; i++) begin
-      // An entry leaving in this cycle has read its count already.
       cpl_match[i] = cpl_live[i] && (cpl_qpns[i] == cpl_qpn)
                   && !(cpl_pop && (SLOT_IW'(i) == cpl_head));
-      if (cpl_match[i]) begin
-        merge_index = SLOT_IW'(i);
-      end
     end
   end
 
@@ -128,8 +122,11 @@ module nv_rx_placement_event
       cpl_qpns[cpl_tail]  <= cpl_qpn;
       cpl_confs[cpl_tail] <= cpl_conf;
     end
-    if (cpl_merge) begin
-      cpl_confs[merge_index] <= cpl_conf;
+    // The match is one-hot and writes its entry without an index.
+    for (int i = 0; i < CPL_SLOTS; i++) begin
+      if (cpl_merge && cpl_match[i]) begin
+        cpl_confs[i] <= cpl_conf;
+      end
     end
   end
 
@@ -215,6 +212,7 @@ module nv_rx_placement_event
       next_ev.ev.body.rx_data.conf_msn = data_head.conf;
       next_ev.ev.body.rx_data.rcv_nxt  = data_head.rcv_nxt;
       next_ev.ev.body.rx_data.sack     = data_head.sack;
+      next_ev.ev.body.rx_data.psn_low  = data_head.psn_low;
       next_ev.credited                 = 1'b1;
     end
   end

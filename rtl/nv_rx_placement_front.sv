@@ -34,9 +34,10 @@ module nv_rx_placement_front
     output logic   op_valid,
     output pl_op_t op,
 
-    // Replay of the classification stage and the operation behind it
+    // Replay of a stalled packet and the operation behind it, a cycle after the stall
     input logic   replay,
     input pl_op_t replay_op,
+    input pl_op_t replay_next,
 
     // Room behind the pipeline
     input logic               op_exit,
@@ -109,9 +110,11 @@ module nv_rx_placement_front
 
   assign sweep_done = (sweep_qpn == (QA + 1)'(CFG.num_qp));
 
-  // REPLAY QUEUE
-  logic   [         1:0] replay_valid;
-  pl_op_t [         1:0] replay_ops;
+  // REPLAY
+  // The stalled packet is taken at once and the operation behind it waits a cycle here.
+  logic   behind_valid;  // an operation was selected in the previous cycle
+  logic   held_valid;
+  pl_op_t held_op;
 
   // SELECTION
   logic                  pick_replay;
@@ -154,8 +157,9 @@ module nv_rx_placement_front
   assign room = (32'(ev_count) + 32'(in_flight) < EV_DEPTH)
              && (32'(work_count) + 32'(in_flight) < WORK_DEPTH);
 
-  assign pkt_ready = init_done && !(|replay_valid) && !init_out_valid && !fill_out_valid && room;
-  assign pick_replay = replay_valid[0];
+  assign pkt_ready = init_done && !replay && !held_valid && !init_out_valid && !fill_out_valid
+                   && room;
+  assign pick_replay = replay || held_valid;
   assign pick_sweep = !pick_replay && !sweep_done;
   assign pick_init = !pick_replay && sweep_done && init_out_valid;
   assign pick_pkt = pkt_valid && pkt_ready;
@@ -164,8 +168,10 @@ module nv_rx_placement_front
   assign issue = op_valid && !pick_replay;
 
   always_comb begin
-    if (pick_replay) begin
-      op = replay_ops[0];
+    if (replay) begin
+      op = replay_op;
+    end else if (held_valid) begin
+      op = held_op;
     end else if (pick_sweep) begin
       op = sweep_op;
     end else if (pick_init) begin
@@ -214,26 +220,22 @@ module nv_rx_placement_front
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_qpn    <= '0;
-      replay_valid <= '0;
+      behind_valid <= 1'b0;
+      held_valid   <= 1'b0;
       in_flight    <= '0;
     end else begin
       if (pick_sweep) begin
         sweep_qpn <= sweep_qpn + 1'b1;
       end
-      if (replay) begin
-        replay_valid <= {op_valid, 1'b1};
-      end else if (pick_replay) begin
-        replay_valid <= {1'b0, replay_valid[1]};
-      end
-      in_flight <= in_flight + FLIGHT_W'(issue) - FLIGHT_W'(op_exit);
+      behind_valid <= op_valid;
+      held_valid   <= replay && behind_valid;
+      in_flight    <= in_flight + FLIGHT_W'(issue) - FLIGHT_W'(op_exit);
     end
   end
 
   always_ff @(posedge clk) begin
     if (replay) begin
-      replay_ops <= {op, replay_op};
-    end else if (pick_replay) begin
-      replay_ops[0] <= replay_ops[1];
+      held_op <= replay_next;
     end
   end
 
@@ -263,9 +265,9 @@ module nv_rx_placement_front
   a_pkt_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
     pkt_valid |-> pkt.has_payload_beats == (pkt.payload_len != '0));
-  // A replay never meets a queued replay, since the queue has priority.
+  // A stall needs a packet in classification, and S1 is empty in the cycle of a replay.
   a_replay_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) replay |-> !replay_valid[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> !held_valid && !$past(replay));
   // Classification, six unresolved stages, S8 and two replayed operations
   a_flight_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(in_flight) <= PEND + 4);

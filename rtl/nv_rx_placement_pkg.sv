@@ -145,6 +145,7 @@ package nv_rx_placement_pkg;
     nv_rx_outcome_e outcome;
     logic           ack_now;
     msn_t           conf;
+    logic [8:0]     psn_low;
     psn_t           rcv_nxt;
     sack_t          sack;
   } pl_rx_data_t;

@@ -12,9 +12,12 @@ module nv_rx_placement_state
     // Operation selected by the front in this cycle
     input  logic   op_valid,
     input  pl_op_t op,
+    output logic   op_exit,
+
+    // Stalled packet and the operation read behind it, in the cycle after the stall
     output logic   replay,
     output pl_op_t replay_op,
-    output logic   op_exit,
+    output pl_op_t replay_next,
 
     // RQ cache write, one bank a slot
     input logic    [SLOTS-1:0] rqc_we,
@@ -173,9 +176,21 @@ module nv_rx_placement_state
       .pend      (s1_pend)
   );
 
-  // The stalled packet and the operation read behind it go round again.
-  assign replay    = stall;
-  assign replay_op = s1_op;
+  // REPLAY
+  // The stalled packet and the operation read behind it go round again. The
+  // front learns of it a cycle late, so the stall drives a few flops only.
+  // By then the S2 register holds the stalled packet and the S1 register the
+  // operation behind it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay <= 1'b0;
+    end else begin
+      replay <= stall;
+    end
+  end
+
+  assign replay_op   = st[2].op;
+  assign replay_next = s1_op;
 
   // S2 TO S8: WINDOW RESOLUTION
   psn_t              win_rcv_nxt;
@@ -371,6 +386,7 @@ module nv_rx_placement_state
     ev.outcome = s8.outcome;
     ev.ack_now = ack_now;
     ev.conf    = conf_rdata.acked;
+    ev.psn_low = s8.op.psn[8:0];
     ev.rcv_nxt = win_rcv_nxt;
     ev.sack    = win_sack;
   end
@@ -411,8 +427,14 @@ module nv_rx_placement_state
   assign init_valid   = st_valid[8] && ((s8.op.kind == PL_OP_OPEN) || (s8.op.kind == PL_OP_CLEAR));
   assign init_qpn     = s8.op.qpn;
 
+  // The read address has its own register, so the row decode does not load the S7 QPN.
+  always_ff @(posedge clk) begin
+    if (st_valid[6]) begin
+      conf_raddr <= st[6].op.qpn;
+    end
+  end
+
   assign conf_re      = st_valid[7];
-  assign conf_raddr   = st[7].op.qpn;
 
   // S9: WRITTEN STATE, NOT YET VISIBLE TO A READ
   always_ff @(posedge clk or negedge rst_n) begin

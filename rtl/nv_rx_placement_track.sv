@@ -119,7 +119,9 @@ module nv_rx_placement_track
   logic                     burst_done;  // the head entry's burst is retired
   logic                     need_resp;
   logic                     room;
+  logic                     head_ready;  // the head goes unless an open or sweep takes the slot
   logic                     head_go;
+  logic                     head_read;
   logic                     head_last;
   logic                     c1_valid;
   pl_cpl_op_t               c1_op;
@@ -133,8 +135,8 @@ module nv_rx_placement_track
   assign cpl_probe_qpn = head.qpn;
   assign room          = (32'(rcq_count) + 32'(c1_valid && c1_op.complete) < RCQ_DEPTH)
                       && (cpl_probe_hit || (32'(cpl_ev_used) + 32'(c1_valid && c1_op.complete) < CPL_SLOTS));
-  assign head_go   = head_valid && !init_valid && (!need_resp || resp_valid)
-                  && (!head.marker || room);
+  assign head_ready = head_valid && (!need_resp || resp_valid) && (!head.marker || room);
+  assign head_go   = head_ready && !init_valid;
   assign head_last = !head.marker || (part == head.count - 1'b1);
   assign head_pop = head_go && head_last;
   assign resp_pop = head_go && need_resp;
@@ -175,6 +177,11 @@ module nv_rx_placement_track
 
   assign c0_valid = init_valid || (head_go && (head_op.set_err || head_op.complete));
 
+  // The head reads even in a cycle an open or sweep takes, and then the word is
+  // not used. An open needs no read, so init_valid stays off the read enables
+  // and addresses.
+  assign head_read = head_ready && (head_op.set_err || head_op.complete);
+
   pl_conf_t conf_a;
   pl_conf_t conf_b;
   len_t     msg_len;
@@ -192,8 +199,8 @@ module nv_rx_placement_track
       .we   (conf_we),
       .waddr(c1_op.qpn[QA-1:0]),
       .wdata(conf_wdata),
-      .re   (c0_valid),
-      .raddr(c0_op.qpn[QA-1:0]),
+      .re   (head_read),
+      .raddr(head.qpn[QA-1:0]),
       .rdata(conf_a)
   );
 
@@ -219,8 +226,8 @@ module nv_rx_placement_track
       .we   (len_we),
       .waddr(len_waddr),
       .wdata(len_wdata),
-      .re   (c0_valid && c0_op.complete),
-      .raddr({c0_op.qpn[QA-1:0], c0_op.msn[SLOT_W-1:0]}),
+      .re   (head_ready && head_op.complete),
+      .raddr({head.qpn[QA-1:0], head_op.msn[SLOT_W-1:0]}),
       .rdata(msg_len)
   );
 

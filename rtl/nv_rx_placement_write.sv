@@ -35,6 +35,7 @@ module nv_rx_placement_write
 
   localparam int unsigned AW_DEPTH = 4;
   localparam int unsigned BEAT_BYTES = 128;
+  localparam int unsigned PAGE_W = 12;
 
   // BURST SPLIT
   // A payload takes one burst, or two when it crosses a 4 KB boundary.
@@ -106,10 +107,16 @@ module nv_rx_placement_write
   assign align_valid = go && need_align;
 
   // WRITE ADDRESS
+  // A second burst starts on the next 4 KB page. The page is counted up whether
+  // or not it is needed, so the carry chain does not wait for the burst select.
+  addr_t next_page;
+
+  assign next_page = {work.addr[ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)};
+
   always_comb begin
     aw_next      = '0;
     aw_next.id   = AXI_ID_PLACEMENT;
-    aw_next.addr = second ? base + ADDR_W'(32'(work.first_beats) * BEAT_BYTES) : base;
+    aw_next.addr = second ? next_page : base;
     aw_next.len  = 8'(beats) - 8'd1;
   end
 
@@ -142,6 +149,9 @@ module nv_rx_placement_write
   a_burst_page :
   assert property (@(posedge clk) disable iff (!rst_n)
     go && burst_now |-> (13'(aw_next.addr[11:0]) + 13'(32'(beats) * BEAT_BYTES)) <= 13'h1000);
+  a_second_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    second |-> aw_next.addr == base + ADDR_W'(32'(work.first_beats) * BEAT_BYTES));
   a_second_only_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     second |-> work_valid && work.write && two_bursts);

@@ -709,7 +709,7 @@ module tb_rx_parser;
           if ((ack_ev.kind != EV_RX_ACK) || (longint'(ack_ev.qpn) != f.qpn24)
               || (int'(ack_ev.body.rx_ack.cum_psn) != f.psn)
               || (int'(ack_ev.body.rx_ack.conf_msn) != f.msn)
-              || (ack_ev.body.rx_ack.sack != f.sack) || (ack_ev.body.rx_ack.spare != '0)) begin
+              || (ack_ev.body.rx_ack.sack != f.sack) || (ack_ev.body.rx_ack.high_psn != psn_t'(f.offset))) begin
             fail($sformatf("frame %0d: ACK event %p", f.id, ack_ev));
           end
           if (strict && (cyc != f.last_cyc + OUT_LAT)) begin

@@ -36,6 +36,8 @@ package pipeline_model_pkg;
     gen_t      gen;
     bit        timer_on;
     int        ack_count;
+    bit        rcv_high_valid;
+    psn_t      rcv_high;
   } m_qp_t;
 
   typedef struct {
@@ -64,6 +66,7 @@ package pipeline_model_pkg;
     COV_ACK_BIG_SHIFT,
     COV_HOLE_THRESH,
     COV_HOLE_BURST,
+    COV_HOLE_BEYOND_MAP,
     COV_HOLE_ROUND_SKIP,
     COV_ROUND_CLOSE,
     COV_BURST_CLOSE,
@@ -74,6 +77,7 @@ package pipeline_model_pkg;
     COV_TMO_STALE,
     COV_TMO_WAIT,
     COV_TMO_RESEND,
+    COV_TMO_TAIL,
     COV_TMO_GO_BACK,
     COV_TMO_PROBE,
     COV_TMO_FATAL,
@@ -82,6 +86,8 @@ package pipeline_model_pkg;
     COV_RX_ACK_NOW,
     COV_RX_COUNT,
     COV_RX_COMPLETE,
+    COV_RX_HIGH_ABOVE,
+    COV_RX_HIGH_KEPT,
     COV_PSN_WRAP,
     COV_SB_UNA_CLEARED,
     NUM_COV
@@ -159,11 +165,22 @@ package pipeline_model_pkg;
     o.gi.psn_c = q.snd_una;
   endfunction
 
+  // Highest PSN received: the larger of the one kept and the candidate
+  function automatic void raise_high(inout m_qp_t q, input psn_t candidate);
+    if (q.rcv_high_valid && psn_lt(candidate, q.rcv_high)) begin
+      cov[COV_RX_HIGH_KEPT]++;
+    end else begin
+      q.rcv_high = candidate;
+    end
+    q.rcv_high_valid = 1;
+  endfunction
+
   function automatic void send_ack(inout m_qp_t q, inout m_out_t o, input psn_t rcv_nxt,
                                    input sack_t sack, input msn_t conf);
     o.gi_valid = 1;
     o.gi.op = GI_ACK;
     o.gi.psn_a = rcv_nxt;
+    o.gi.psn_b = q.rcv_high;
     o.gi.mask = sack;
     o.gi.msn = conf;
     q.ack_count = 0;
@@ -206,6 +223,7 @@ package pipeline_model_pkg;
       q.stalls = 0;
       q.rto = timeout_base;
       q.ack_count = 0;
+      q.rcv_high_valid = 0;
       o.gi_valid = 1;
       o.gi.op = GI_OPEN;
       o.gi.psn_a = cmd.snd_psn;
@@ -367,7 +385,8 @@ package pipeline_model_pkg;
       if (!psn_lt(psn, q.snd_nxt) || q.sb[j]) continue;
       above = count_above(q.sb, j);
       by_thresh = (above >= dup_thresh);
-      by_burst = q.burst_valid && psn_lt(psn, q.burst_psn) && (above >= 1);
+      // After a timeout: every hole below the receiver's highest PSN
+      by_burst = q.burst_valid && psn_lt(psn, q.burst_psn) && psn_lt(psn, ack.high_psn);
       if (!(by_thresh || by_burst)) continue;
       if (q.rec_valid && !psn_lt(q.rec_psn, psn)) begin
         cov[COV_HOLE_ROUND_SKIP]++;
@@ -375,6 +394,7 @@ package pipeline_model_pkg;
       end
       mask[j] = 1;
       if (by_thresh) cov[COV_HOLE_THRESH]++;
+      else if (above == 0) cov[COV_HOLE_BEYOND_MAP]++;
       else cov[COV_HOLE_BURST]++;
     end
     if (mask != 0) begin
@@ -406,13 +426,14 @@ package pipeline_model_pkg;
       cov[COV_TMO_STALE]++;
       return;
     end
-    o.cnt[CNT_PP_TIMEOUTS] = 1;
     if (q.snd_una != q.snd_nxt) begin
-      if (tx_next == q.snd_una) begin
+      // New data still queued in the generator: restart only
+      if (tx_next != q.snd_nxt) begin
         set_timer(q, o, TC_START);
         cov[COV_TMO_WAIT]++;
         return;
       end
+      o.cnt[CNT_PP_TIMEOUTS] = 1;
       q.retries++;
       if (q.retries > retry_limit) begin
         fail_qp(q, o);
@@ -429,6 +450,17 @@ package pipeline_model_pkg;
         end
         q.stalls = 0;
         cov[COV_TMO_GO_BACK]++;
+      end else if (q.sb == 0) begin
+        // Nothing known above snd_una: the last PSN sent draws the receiver's highest
+        q.rec_valid = 0;
+        o.gi_valid = 1;
+        o.gi.op = GI_PROBE;
+        o.gi.psn_a = tx_next - 1;
+        o.gi.mask = 64'd1;
+        o.cnt[CNT_PP_RETX_REQ] = 1;
+        set_timer(q, o, TC_START);
+        cov[COV_TMO_TAIL]++;
+        return;
       end else begin
         mask[0] = 1;
         cov[COV_TMO_RESEND]++;
@@ -439,6 +471,7 @@ package pipeline_model_pkg;
       o.cnt[CNT_PP_RETX_REQ] = 1;
       set_timer(q, o, TC_START);
     end else if (q.msn_una != q.msn_next) begin
+      o.cnt[CNT_PP_TIMEOUTS] = 1;
       q.retries++;
       if (q.retries > retry_limit) begin
         fail_qp(q, o);
@@ -457,6 +490,17 @@ package pipeline_model_pkg;
 
   // RECEIVER
   function automatic void do_rx_data(inout m_qp_t q, inout m_out_t o, input nv_ev_rx_data_t d);
+    int distance;
+    // Bits 8:0 of the PSN give its distance from rcv_nxt in [-256, 255].
+    distance = int'(d.psn_low) - int'(d.rcv_nxt % 512);
+    if (distance < -256) distance += 512;
+    if (distance > 255) distance -= 512;
+    if ((d.outcome == RXO_ACCEPTED || d.outcome == RXO_LENGTH_ERROR) && distance > 0) begin
+      raise_high(q, d.rcv_nxt + psn_t'(distance));
+      cov[COV_RX_HIGH_ABOVE]++;
+    end else begin
+      raise_high(q, d.rcv_nxt - 1);
+    end
     if (d.ack_now) begin
       send_ack(q, o, d.rcv_nxt, d.sack, d.conf_msn);
       cov[COV_RX_ACK_NOW]++;
@@ -490,6 +534,7 @@ package pipeline_model_pkg;
         EV_TIMEOUT: do_timeout(q, o, ev.body.timeout, tx_next);
         EV_RX_DATA: do_rx_data(q, o, ev.body.rx_data);
         EV_RX_COMPLETE: begin
+          raise_high(q, ev.body.rx_complete.rcv_nxt - 1);
           send_ack(q, o, ev.body.rx_complete.rcv_nxt, ev.body.rx_complete.sack,
                    ev.body.rx_complete.conf_msn);
           cov[COV_RX_COMPLETE]++;

@@ -141,7 +141,9 @@ module tb_pipeline;
       return got.psn_a == exp.psn_a && got.psn_b == exp.psn_b && got.psn_c == exp.psn_c &&
           got.mask == exp.mask;
       GI_PROBE: return got.psn_a == exp.psn_a && got.mask == exp.mask;
-      GI_ACK: return got.psn_a == exp.psn_a && got.mask == exp.mask && got.msn == exp.msn;
+      GI_ACK:
+      return got.psn_a == exp.psn_a && got.psn_b == exp.psn_b && got.mask == exp.mask &&
+          got.msn == exp.msn;
       default: return 1;
     endcase
   endfunction
@@ -191,7 +193,7 @@ module tb_pipeline;
     return e;
   endfunction
 
-  function automatic nv_event_t ev_ack(int q, psn_t cum, msn_t conf, sack_t sack);
+  function automatic nv_event_t ev_ack_high(int q, psn_t cum, msn_t conf, sack_t sack, psn_t high);
     nv_event_t e;
     e = '0;
     e.kind = EV_RX_ACK;
@@ -199,7 +201,13 @@ module tb_pipeline;
     e.body.rx_ack.cum_psn = cum;
     e.body.rx_ack.conf_msn = conf;
     e.body.rx_ack.sack = sack;
+    e.body.rx_ack.high_psn = high;
     return e;
+  endfunction
+
+  // Highest PSN as a receiver with nothing beyond the SACK map reports it
+  function automatic nv_event_t ev_ack(int q, psn_t cum, msn_t conf, sack_t sack);
+    return ev_ack_high(q, cum, conf, sack, (sack == 0) ? cum - 1 : cum + 1 + psn_t'(highest(sack)));
   endfunction
 
   function automatic nv_event_t ev_timeout(int q, gen_t gen);
@@ -211,18 +219,25 @@ module tb_pipeline;
     return e;
   endfunction
 
-  function automatic nv_event_t ev_rx(int q, nv_rx_outcome_e outcome, bit ack_now, psn_t rcv_nxt,
-                                      sack_t sack, msn_t conf);
+  function automatic nv_event_t ev_rx_psn(int q, nv_rx_outcome_e outcome, bit ack_now,
+                                          psn_t rcv_nxt, sack_t sack, msn_t conf, psn_t psn);
     nv_event_t e;
     e = '0;
     e.kind = EV_RX_DATA;
     e.qpn = qpn_t'(q);
+    e.body.rx_data.psn_low = psn[8:0];
     e.body.rx_data.outcome = outcome;
     e.body.rx_data.ack_now = ack_now;
     e.body.rx_data.rcv_nxt = rcv_nxt;
     e.body.rx_data.sack = sack;
     e.body.rx_data.conf_msn = conf;
     return e;
+  endfunction
+
+  // An in-order packet
+  function automatic nv_event_t ev_rx(int q, nv_rx_outcome_e outcome, bit ack_now, psn_t rcv_nxt,
+                                      sack_t sack, msn_t conf);
+    return ev_rx_psn(q, outcome, ack_now, rcv_nxt, sack, conf, rcv_nxt - 1);
   endfunction
 
   function automatic nv_event_t ev_rx_complete(int q, psn_t rcv_nxt, sack_t sack, msn_t conf);
@@ -314,13 +329,17 @@ module tb_pipeline;
       else if (pick < 92)
         conf = s.msn_una + msn_t'($urandom_range(0, int'(msn_t'(s.msn_next - s.msn_una))));
       else conf = msn_t'($urandom);
-      return ev_ack(q, cum, conf, rand_sack(int'(psn_t'(s.snd_nxt - cum)) - 1));
+      pick = $urandom_range(0, 99);
+      if (pick < 40) return ev_ack(q, cum, conf, rand_sack(int'(psn_t'(s.snd_nxt - cum)) - 1));
+      return ev_ack_high(q, cum, conf, rand_sack(int'(psn_t'(s.snd_nxt - cum)) - 1),
+                         (pick < 90) ? cum + psn_t'($urandom_range(0, 300)) : psn_t'($urandom));
     end
     if (r < 72) begin
       int pick;
       pick = $urandom_range(0, 99);
-      if (pick < 40) tx_next = s.snd_una;
-      else tx_next = s.snd_una + psn_t'($urandom_range(1, (flight > 0) ? flight : 1));
+      if (pick < 20) tx_next = s.snd_una;
+      else if (pick < 40) tx_next = s.snd_una + psn_t'($urandom_range(1, (flight > 0) ? flight : 1));
+      else tx_next = s.snd_nxt;
       return ev_timeout(
           q, ($urandom_range(0, 4) == 0) ? s.gen - gen_t'($urandom_range(1, 3)) : s.gen
       );
@@ -328,7 +347,7 @@ module tb_pipeline;
     if (r < 88) begin
       bit accepted;
       accepted = ($urandom_range(0, 9) < 7);
-      return ev_rx(
+      return ev_rx_psn(
           q,
           accepted ? RXO_ACCEPTED : nv_rx_outcome_e'($urandom_range(
               1, 4
@@ -342,7 +361,8 @@ module tb_pipeline;
           {
             $urandom, $urandom
           },
-          msn_t'($urandom)
+          msn_t'($urandom),
+          psn_t'($urandom)
       );
     end
     if (r < 94) return ev_rx_complete(q, psn_t'($urandom), {$urandom, $urandom}, msn_t'($urandom));
@@ -696,38 +716,64 @@ module tb_pipeline;
     send(ev_timeout(Q, g - 1), 0, o);
     check(o.cnt[CNT_PP_STALE_TIMEOUT] && !o.tc_valid, "stale generation discarded");
     send(ev_timeout(Q, g), 24'hFFFFF0, o);
-    check(o.cnt[CNT_PP_TIMEOUTS] && !o.gi_valid, "first packet not sent: restart only");
+    check(!o.cnt[CNT_PP_TIMEOUTS] && !o.gi_valid, "first packet not sent: restart only");
     check_start(o, 128, "restart with the same rto");
     g = qp[Q].gen;
     send(ev_timeout(Q, g), 24'hFFFFF5, o);
-    check_update(o, 24'hFFFFF0, 24'h00000C, 64'b1, "timeout resends snd_una alone");
+    check(!o.cnt[CNT_PP_TIMEOUTS] && !o.gi_valid, "new data still queued: restart only");
+    check_start(o, 128, "restart with the same rto while data is queued");
+    g = qp[Q].gen;
+    send(ev_timeout(Q, g), 24'h00000C, o);
+    check(o.gi_valid && o.gi.op == GI_PROBE && o.gi.psn_a == 24'h00000B && o.cnt[CNT_PP_RETX_REQ],
+          "timeout with nothing SACKed probes the last PSN sent");
     check_start(o, 256, "rto doubles");
     g = qp[Q].gen;
-    send(ev_timeout(Q, g), 24'hFFFFF8, o);
+    send(ev_timeout(Q, g), 24'h00000C, o);
     check_update(o, 24'hFFFFF0, 24'h00000C, 64'h0FFF_FFFF, "second stall goes back");
     check_start(o, 512, "rto doubles again");
-    check(qp[Q].rec_psn == 24'h00000B && qp[Q].burst_psn == 24'hFFFFF8, "round and burst");
+    check(qp[Q].rec_psn == 24'h00000B && qp[Q].burst_psn == 24'h00000C, "round and burst");
     send(ev_ack(Q, 24'hFFFFF2, 0, 64'b100), 0, o);
     check_update(o, 24'hFFFFF2, 24'h00000C, 0, "ACK in go-back round resends nothing");
     check_start(o, 128, "progress resets rto");
     send(ev_ack(Q, 24'h000004, 1, 0), 0, o);
     check_update(o, 24'h000004, 24'h00000C, 0, "ACK across the PSN wrap");
     check(o.cr_valid && o.cr.upto_idx == 1, "message before the wrap completes");
-    check(qp[Q].rec_valid && !qp[Q].burst_valid, "round open, burst closed past burst_psn");
+    check(qp[Q].rec_valid && qp[Q].burst_valid, "round and burst open below rec_psn");
     drain();
 
-    // Burst recovery after the round closes
+    // Burst recovery: the tail probe's ACK releases every hole below its highest PSN
     send(ev_open(Q, 24'h001000, 8), 0, o);
     send(ev_post(Q, 0, 40 * 256), 0, o);
     g = qp[Q].gen;
-    send(ev_timeout(Q, g), 24'h001020, o);
-    check_update(o, 24'h1000, 24'h1028, 64'b1, "resend before burst");
-    send(ev_ack(Q, 24'h001001, 0, 64'b100), 0, o);
-    check_update(o, 24'h1001, 24'h1028, 64'b111, "burst resends below one SACK");
-    send(ev_ack(Q, 24'h001005, 0, 64'h1 << 25), 0, o);
-    check_update(o, 24'h1005, 24'h1028, 64'h3FF_FFFF, "burst resends up to the SACKed PSN");
+    send(ev_timeout(Q, g), 24'h001028, o);
+    check(o.gi_valid && o.gi.op == GI_PROBE && o.gi.psn_a == 24'h001027, "tail probe");
+    send(ev_ack_high(Q, 24'h001000, 0, 64'b0, 24'h001027), 0, o);
+    check_update(o, 24'h1000, 24'h1028, 64'h7F_FFFF_FFFF, "burst resends below the highest PSN");
+    send(ev_ack_high(Q, 24'h001001, 0, 64'b0, 24'h001027), 0, o);
+    check_update(o, 24'h1001, 24'h1028, 0, "holes resent in the round wait");
     send(ev_ack(Q, 24'h001020, 0, 64'b10), 0, o);
-    check_update(o, 24'h1020, 24'h1028, 0, "burst closed at burst_psn");
+    check_update(o, 24'h1020, 24'h1028, 0, "nothing below rec_psn again");
+    send(ev_ack(Q, 24'h001028, 1, 64'b0), 0, o);
+    check(!qp[Q].burst_valid, "burst closed at burst_psn");
+    drain();
+
+    // A burst beyond the SACK map: snd_una alone, then releases that slide with snd_una
+    send(ev_open(Q, 24'h002000, 8), 0, o);
+    send(ev_post(Q, 0, 200 * 256), 0, o);
+    send(ev_ack_high(Q, 24'h002000, 0, 64'b1, 24'h0020C7), 0, o);
+    check_quiet(o, "one SACK and no timeout: nothing resent");
+    g = qp[Q].gen;
+    send(ev_timeout(Q, g), 24'h0020C8, o);
+    check_update(o, 24'h2000, 24'h20C8, 64'b1, "timeout resends snd_una alone");
+    send(ev_ack_high(Q, 24'h002002, 0, 64'b0, 24'h0020C7), 0, o);
+    check_update(o, 24'h2002, 24'h20C8, '1, "the scoreboard width below the highest PSN");
+    send(ev_ack_high(Q, 24'h002004, 0, 64'b0, 24'h0020C7), 0, o);
+    check_update(o, 24'h2004, 24'h20C8, 64'hC000_0000_0000_0000, "release slides with snd_una");
+    send(ev_ack_high(Q, 24'h002004, 0, 64'b0, 24'h0020C7), 0, o);
+    check_quiet(o, "a repeated ACK releases nothing");
+    send(ev_ack_high(Q, 24'h0020A0, 0, 64'b0, 24'h0020C7), 0, o);
+    check_update(o, 24'h20A0, 24'h20C8, 64'h7F_FFFF_FFFF, "new round up to the highest PSN");
+    send(ev_ack(Q, 24'h0020C8, 1, 64'b0), 0, o);
     drain();
 
     // Probe and a count-only ACK
@@ -749,7 +795,7 @@ module tb_pipeline;
     send(ev_post(Q, 0, 9000), 0, o);
     for (int i = 1; i <= 8; i++) begin
       g = qp[Q].gen;
-      send(ev_timeout(Q, g), 24'h000001, o);
+      send(ev_timeout(Q, g), 24'h000003, o);
       if (i < 8) begin
         check(o.gi_valid && o.tc.op == TC_START, $sformatf("timeout %0d resends", i));
       end
@@ -777,10 +823,10 @@ module tb_pipeline;
     send(ev_post(Q, 0, 5000), 0, o);
     check_start(o, 20000, "start with TIMEOUT_BASE");
     g = qp[Q].gen;
-    send(ev_timeout(Q, g), 24'h123457, o);
+    send(ev_timeout(Q, g), 24'h12346A, o);
     check_start(o, 32767, "rto capped");
     g = qp[Q].gen;
-    send(ev_timeout(Q, g), 24'h123457, o);
+    send(ev_timeout(Q, g), 24'h12346A, o);
     check_start(o, 32767, "rto stays capped");
     send(ev_flush(Q), 0, o);
     drain();
@@ -805,9 +851,23 @@ module tb_pipeline;
     send(ev_rx(Q, RXO_ACCEPTED, 0, 8, 0, 0), 0, o);
     check(!o.gi_valid, "count restarted after the ACK");
     send(ev_rx_complete(Q, 9, 0, 4), 0, o);
-    check(o.gi_valid && o.gi.psn_a == 9 && o.gi.msn == 4, "RX_COMPLETE sends an ACK");
+    check(o.gi_valid && o.gi.psn_a == 9 && o.gi.psn_b == 8 && o.gi.msn == 4, "RX_COMPLETE sends an ACK");
     send(ev_rx(Q, RXO_NO_BUFFER, 0, 9, 0, 0), 0, o);
     check_quiet(o, "rejected packet without ack_now");
+    // Highest PSN received across rcv_nxt moves
+    send(ev_rx_psn(Q, RXO_ACCEPTED, 1, 9, 64'h8000, 4, 24'h000019), 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h19, "a PSN above rcv_nxt is the highest");
+    send(ev_rx_psn(Q, RXO_ACCEPTED, 1, 10, 64'h4000, 4, 24'h000009), 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h19, "an in-order PSN keeps the highest");
+    send(ev_rx_psn(Q, RXO_ACCEPTED, 1, 10, 64'hC000, 4, 24'h000018), 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h19, "a lower PSN above rcv_nxt keeps the highest");
+    send(ev_rx_psn(Q, RXO_ACCEPTED, 1, 24'h10A, 0, 4, 24'h000109), 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h109, "rcv_nxt past the highest");
+    send(ev_rx_psn(Q, RXO_DUPLICATE, 1, 24'h10A, 0, 4, 24'h00010B), 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h109, "a duplicate is not counted as received");
+    send(ev_open(Q, 24'h000000, 8), 0, o);
+    send(ev_rx_psn(Q, RXO_ACCEPTED, 1, 24'h000050, 0, 0, 24'h00004F), 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h4F, "open forgets the highest PSN");
     drain();
   endtask
 

@@ -206,6 +206,7 @@ module tb_rx_placement;
     int unsigned    rcv_nxt;
     sack_t          sack;
     bit             ack_now;
+    int unsigned    psn;
     int             conf_lo;
     int             conf_hi;
     int             seq;
@@ -512,6 +513,7 @@ module tb_rx_placement;
     e.rcv_nxt = q_rcv_nxt[q];
     for (int i = 0; i < 64; i++) e.sack[i] = q_rel[q][i+1];
     e.ack_now = !(oc == RXO_ACCEPTED && moved == 1 && empty && !last);
+    e.psn     = 32'(h.psn);
     e.conf_lo = q_cpl_taken[q];
     e.conf_hi = q_cpl_msn[q];
     e.seq     = seq;
@@ -702,6 +704,7 @@ module tb_rx_placement;
       q_last_conf[q]         = int'(d.conf_msn);
       q_last_conf_session[q] = e.session;
       if (d.spare != 0) fail("RX_DATA spare bits set");
+      if (d.psn_low !== 9'(e.psn)) fail($sformatf("RX_DATA %0d: PSN bits 0x%0h, expected 0x%0h", e.seq, d.psn_low, 9'(e.psn)));
       while (q_hist[q].size() > 1 && q_hist[q][0].seq < e.seq) void'(q_hist[q].pop_front());
     end else if (rx_ev.ev.kind == EV_RX_COMPLETE) begin
       bit found = 0;
@@ -1085,6 +1088,8 @@ module tb_rx_placement;
   int cov_slverr = 0;
   int cov_reopen = 0;
   int cov_wrap = 0;
+  int cov_replay_behind = 0;
+  int cov_init_over_head = 0;
 
   always @(posedge clk) begin
     if (rst_n && !line_mode) begin
@@ -1102,6 +1107,8 @@ module tb_rx_placement;
       if (b_valid && b.resp != AXI_OKAY) cov_slverr++;
       if (rcv_init_valid && rcv_init.open && q_session[int'(rcv_init.qpn)] > 1) cov_reopen++;
       if (pkt_valid && pkt_ready && pkt.psn == '0) cov_wrap++;
+      if (dut.u_front.held_valid) cov_replay_behind++;
+      if (dut.u_track.init_valid && dut.u_track.head_ready) cov_init_over_head++;
     end
   end
 
@@ -1276,11 +1283,14 @@ module tb_rx_placement;
           cov_flush, cov_same_qp, cov_pending, cov_merge);
       $display("tb_rx_placement: SLVERR %0d, reopens %0d, PSN 0 %0d", cov_slverr, cov_reopen,
                cov_wrap);
+      $display("tb_rx_placement: replays with an operation behind %0d, opens over a ready completion %0d",
+               cov_replay_behind, cov_init_over_head);
       if (count_outcome[0] == 0 || count_outcome[1] == 0 || count_outcome[2] == 0 || count_outcome[3] == 0
           || count_outcome[4] == 0)
         fail("an outcome never occurred");
       if (cov_replay == 0 || cov_multi_marker == 0 || cov_split == 0 || cov_pad == 0 || cov_flush == 0
-          || cov_same_qp == 0 || cov_pending == 0 || cov_merge == 0 || cov_slverr == 0 || cov_reopen == 0 || cov_wrap == 0)
+          || cov_same_qp == 0 || cov_pending == 0 || cov_merge == 0 || cov_slverr == 0 || cov_reopen == 0 || cov_wrap == 0
+          || cov_replay_behind == 0 || cov_init_over_head == 0)
         fail("a case listed in the coverage line never occurred");
     end
     if (errors == 0) $display("PASS");

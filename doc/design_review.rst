@@ -176,7 +176,7 @@ the README.
      - target miss
      - Pending resends are a per-QP base and mask in the generator, merged
        on update and served round robin, so dispatch never waits on them.
-     - ``peer_down``; staging is not yet sized for host latency (known issue)
+     - ``peer_down``, and row 26 for the staging
    * - 22
      - A loss burst longer than the SACK map recovers one packet per
        timeout, because each timeout makes progress and go-back never
@@ -185,7 +185,7 @@ the README.
      - Burst recovery: a timeout records tx_next; until snd_una passes it,
        each advancing ACK resends every missing PSN below it once a round,
        without the duplicate threshold.
-     - ``loss_burst`` (100 lost packets cost 38 timeouts, a known issue)
+     - ``loss_burst``, and row 27 for bursts past the SACK map
    * - 23
      - The plan's two-beat header window assumes a transport header beyond
        byte 128, but the longest header set ends at byte 114, so every
@@ -193,3 +193,68 @@ the README.
      - minor
      - The parser parses from the first beat alone; no header straddles.
      - parser unit test (two tags, IHL 15, ACK)
+   * - 24
+     - A host memory fault hits many QPs at once. Payload read errors and
+       completion-writer errors wait in two queues of 8, and the second is
+       served only while the first is empty, so more than eight failing QPs
+       overflow it. The lost QP never drains. A failed completion write
+       left a hole in the CQ, on which software waits for ever, and a failed
+       wr_id read gave a QP two error completions, its own and the drain's.
+     - hang
+     - Errors enter the QP pipeline ahead of every other request, one a
+       cycle, and the completion writer and the fetch hold theirs until
+       taken, so nothing is queued. A failed completion write is written
+       again with DMA_ERROR. The drain writes its error status only when no
+       send completion of the QP carries DMA_ERROR already.
+     - ``host_if`` unit test (errors on 64 QPs in one burst, failed wr_id
+       read, failed completion write), ``cmpl_writer``
+   * - 25
+     - Table instructions arrive every cycle (GI_UPDATE for other QPs). They
+       take the generator's first stage ahead of every data and resend turn,
+       so nothing is sent while they last.
+     - target miss
+     - A turn that has waited behind table instructions for three cycles
+       takes the fourth cycle of the first stage.
+     - packet generator unit test (one QP sends at MTU 4 KB while a
+       GI_UPDATE arrives every cycle, at least 200 Gb/s on the wire and
+       three table instructions in four cycles)
+   * - 26
+     - Every QP of a peer goes back 64 PSNs at once. Resends read one packet
+       at a time into two 4 KB slots, so at 5 us host latency a 64-PSN
+       go-back takes about 160 us and 16 of them hold the transmitter for
+       milliseconds.
+     - target miss
+     - Resends draw on the whole pool of 32 read IDs ahead of new data, and
+       the two resend slots stay as spares for when new data fills the
+       pool.
+     - packet generator unit test (8 QPs each go back 64 PSNs at MTU 4 KB,
+       1 us and 5 us read latency, done within the wire time at 200 Gb/s
+       plus two read latencies, with all 32 pool reads in flight),
+       ``retx_response_backlog``
+   * - 27
+     - A burst of 100 lost packets inside a full window. The SACK map reaches
+       64 PSNs and each timeout resends snd_una alone, so recovery takes 38
+       timeouts, about 38 ms at a 1 ms timeout. A full event buffer drops
+       such bursts by design. Resending every unacknowledged PSN sent before
+       a timeout drew 5.5 resends a loss from ACKs sent before it.
+     - target miss
+     - The ACK carries the receiver's highest PSN. After a timeout each ACK
+       of the recovery round resends the holes of the next 64 PSNs below it,
+       once a round. With nothing SACKed the timeout resends the last PSN
+       sent instead of snd_una, so its ACK reports the highest PSN even when
+       the burst took the tail.
+     - ``loss_burst`` (at most two timeouts, 1.5 resends a loss),
+       ``lost_retx``, ``loss``, ``loss_mixed``, pipeline unit test,
+       protocol model
+   * - 28
+     - Short timers with 16 QPs on one link. A QP's new data waits in the
+       generator behind other QPs' packets and its coalesced ACKs come later
+       than its timeout, so the timeout resends packets that have arrived:
+       about 180 duplicates a direction in ``peer_down``, on QPs that lost
+       nothing.
+     - target miss
+     - A timeout only restarts the timer while new data of the QP waits in
+       the generator (tx_next before snd_nxt).
+     - ``peer_down`` (QPs of the live peer resend at most 1.5 packets a
+       packet lost; 25 resends for none lost remain, a known issue),
+       pipeline unit test

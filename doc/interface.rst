@@ -128,9 +128,12 @@ Transport header
    * - 8 to 9
      - confirmed count
      - number of messages, modulo 2^16, that reached their completion point
-   * - 10 to 15
+   * - 10 to 12
      - reserved
      -
+   * - 13 to 15
+     - highest PSN
+     - highest PSN that has arrived, cumulative − 1 when none above it
    * - 16 to 23
      - SACK map
      - bit *i* (bit 0 is the least significant bit of byte 23) set means PSN
@@ -612,9 +615,12 @@ payload read issued for it has returned. It then writes the remaining
 completions in order: for an error, the status (RETRY_EXCEEDED or
 DMA_ERROR) for the oldest uncompleted send entry, and FLUSHED for every
 other posted send entry and every posted receive entry that has not
-completed; for a reset, FLUSHED for all of them. Then the QP is in error
-(or in reset after qp_reset). No write for the QP reaches host memory after
-its FLUSHED completions.
+completed; for a reset, FLUSHED for all of them. A send completion whose
+work entry could not be read back, or whose entry write failed and was
+written again, carries DMA_ERROR itself, and the drain then writes FLUSHED
+for the oldest uncompleted send entry as well. Then the QP is in error (or in
+reset after qp_reset). No write for the QP reaches host
+memory after its FLUSHED completions.
 
 Where requests meet
 -------------------

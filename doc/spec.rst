@@ -150,10 +150,11 @@ packets of the same QP:
   and the message's status becomes LENGTH_ERROR. None of these writes.
 - Otherwise ACCEPTED: the payload is written at buffer address + offset, the
   bit set and rcv_nxt moved over the run of set bits.
-- Every packet gives one RX_DATA event with the outcome,
-  rcv_nxt, SACK map and confirmed count after the packet. ``ack_now`` is set
-  unless the outcome is ACCEPTED, rcv_nxt moved by exactly one, the bitmap
-  is empty after the packet, and the packet is not the last of a message.
+- Every packet gives one RX_DATA event with the outcome, bits 8:0 of its
+  PSN, and rcv_nxt, SACK map and confirmed count after the packet.
+  ``ack_now`` is set unless the outcome is ACCEPTED, rcv_nxt moved by
+  exactly one, the bitmap is empty after the packet, and the packet is not
+  the last of a message.
 - A LAST or ONLY packet, accepted or LENGTH_ERROR, records the message's
   last PSN and length (offset + payload length).
 - A LENGTH_ERROR packet still consumes its PSN (its bit is set and rcv_nxt
@@ -317,8 +318,10 @@ Window. At most 256 PSNs are in flight (snd_nxt − snd_una ≤ 256), and the SQ
 cache bounds posted messages to 16. snd_nxt is the granted limit. The
 generator sends new data up to tx_limit by itself.
 
-ACK. An RX_ACK with cumulative PSN c outside [snd_una, snd_nxt] is ignored
-and counted. Otherwise snd_una moves to c, the scoreboard shifts by the
+ACK. An RX_ACK carries the cumulative PSN c, the SACK map, the confirmed
+count and the receiver's highest PSN received h (c − 1 when nothing above c
+has arrived). An RX_ACK with c outside [snd_una, snd_nxt] is ignored and
+counted. Otherwise snd_una moves to c, the scoreboard shifts by the
 advance (cleared when the advance is 64 or more) and the SACK map is merged
 (scoreboard bit *j* + 1 from SACK bit *j*). Bit 0 (snd_una itself) is
 cleared on every accepted ACK, because the cumulative PSN says it has not
@@ -328,12 +331,21 @@ of range is ignored while the rest of the ACK applies.
 
 Holes. A PSN snd_una + *j* below snd_nxt and *j* < 64, with its scoreboard
 bit clear, is resent when at least DUP_THRESH scoreboard bits above it are
-set, or, while burst recovery is open, when it is below burst_psn and at
-least one bit above it is set. A PSN is resent at most once a recovery
-round: only PSNs after rec_psn qualify while a round is open. Resending opens
-a round if none is open and sets rec_psn to the highest PSN resent. The round
-closes when snd_una passes rec_psn. Burst recovery closes when snd_una
-reaches burst_psn.
+set, or, while burst recovery is open, when it is below both burst_psn and
+the ACK's h. A PSN is resent at most once a recovery round: only PSNs after
+rec_psn qualify while a round is open. Resending opens a round if none is
+open and sets rec_psn to the highest PSN resent. The round closes when
+snd_una passes rec_psn. Burst recovery closes when snd_una reaches
+burst_psn.
+
+Burst recovery is what follows a timeout. Each ACK of the round releases the
+holes of the next 64 PSNs below h, so a burst longer than the SACK map drains
+as fast as the ACKs of its resends return, without a timeout for every 64
+PSNs. The round keeps an ACK sent before the timeout, or one that repeats h,
+from resending a PSN twice. Only PSNs the receiver is known to lack (below
+its highest PSN, after the timeout) are released, because resending every
+unacknowledged PSN sent before a timeout drew 5.5 resends a loss in
+``lost_retx``.
 
 Completion. The confirmed count k from an RX_ACK (or the same field of any
 later ACK) completes the messages in [msn_una, k) when k − msn_una ≤
@@ -354,14 +366,21 @@ Timeout. A TIMEOUT with an old generation is discarded and counted. With the
 current one:
 
 - Packets in flight (snd_una ≠ snd_nxt): S1 reads the generator's tx_next.
-  If tx_next = snd_una the first packet has not left yet, so the timer is
-  restarted and nothing else changes. Otherwise retries and stalls count
-  one, rto doubles (at most 32,767 ticks), a new round opens with snd_una
-  alone resent (GI_UPDATE with mask bit 0), burst recovery opens at tx_next,
-  and the timer restarts. When stalls reaches 2, the resend instead covers
-  every PSN in [snd_una, min(snd_nxt, snd_una + 64)) with its scoreboard bit
-  clear (go-back), rec_psn is set to the highest of them, and stalls starts
-  over.
+  If tx_next ≠ snd_nxt, new data of the QP is still waiting in the
+  generator, so the timer is restarted and nothing else changes. The QP's
+  packets and ACKs then wait behind other QPs' traffic, and a short timer
+  would otherwise resend packets that are not lost (about 180 duplicates a
+  direction in ``peer_down``).
+- Otherwise, with packets in flight, retries and stalls count one, rto
+  doubles (at most 32,767 ticks), a new round opens, burst recovery opens at
+  tx_next, and the timer restarts. The resend is snd_una alone (GI_UPDATE
+  with mask bit 0) when a scoreboard bit is set. With the scoreboard empty
+  it is the last PSN sent, tx_next − 1 (GI_PROBE), whose ACK carries the
+  receiver's highest PSN even when the burst took every packet above
+  snd_una. When stalls reaches 2, the resend
+  instead covers every PSN in [snd_una, min(snd_nxt, snd_una + 64)) with its
+  scoreboard bit clear (go-back), rec_psn is set to the highest of them, and
+  stalls starts over.
 - No packet in flight but a message unconfirmed: retries counts one, rto
   doubles, GI_PROBE resends PSN snd_nxt − 1 (the receiver answers a duplicate
   with an ACK that carries its current count), and the timer restarts. A
@@ -374,9 +393,17 @@ Receiver (pipeline side)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 RX_DATA with ``ack_now`` clear and outcome ACCEPTED counts ack_count. An ACK
-(GI_ACK with rcv_nxt, SACK map and confirmed count from the event) is sent
-when ack_count reaches ACK_COALESCE, for every RX_DATA with ``ack_now`` set
-and for every RX_COMPLETE. Sending an ACK clears ack_count.
+is sent when ack_count reaches ACK_COALESCE, for every RX_DATA with
+``ack_now`` set and for every RX_COMPLETE. Sending an ACK clears ack_count.
+The ACK (GI_ACK) takes rcv_nxt, SACK map and confirmed count from the event
+and the highest PSN received h, in psn_b, from the context.
+
+The context keeps h per QP, and QP_CMD open clears it. RX_DATA carries bits
+8:0 of the packet's PSN p. A placed packet (ACCEPTED or LENGTH_ERROR) lies at
+most 255 above the event's rcv_nxt or at most 256 below it, so the 9-bit
+difference p − rcv_nxt tells the two apart. h becomes the later of h and p
+when p is above rcv_nxt, else the later of h and rcv_nxt − 1. RX_COMPLETE
+raises h to its rcv_nxt − 1 the same way.
 
 Packet generator
 ~~~~~~~~~~~~~~~~
@@ -386,22 +413,36 @@ Per QP: tx_next, tx_limit, snd_una copy, mtu_log, enabled flag, 16 lanes
 length), header template (peer QPN, peer IP), pending resends (base PSN and
 64-bit mask, merged on each GI_UPDATE and GI_PROBE).
 
-- Instructions are applied in order, one a cycle. GI_ACK goes to a short ACK
-  queue, everything else updates tables at once, so the instruction FIFO
-  drains at one a cycle while the ACK queue has room.
+- Instructions are applied in order. GI_ACK goes to a short ACK queue and
+  does not enter the table pipeline. Every other instruction, and every
+  service turn (one read of resends or new data for one QP), takes the table
+  pipeline's first stage for a cycle.
+- Table instructions have the first stage unless a turn has waited behind
+  them for three cycles, in which case the turn takes the fourth. While turns
+  wait the generator therefore takes at least three table instructions in
+  four cycles, and one a cycle otherwise. A slower intake fills the
+  instruction FIFO, and dispatch then waits on ``disp_ok``. The pipeline
+  itself never stalls.
 - A QP with tx_next before tx_limit, or with pending resends, is on a ready
-  ring. The generator serves ACKs first, then resends, then new data, each
-  at a packet boundary, QPs round robin.
+  ring. Resend turns go before new-data turns, QPs round robin. The framer
+  sends ACKs first, then resends, then new data, each at a packet boundary.
 - PSN to slot: the lane with the nearest valid start at or below the PSN.
   Offset = (PSN − start) << mtu_log. A resend of a PSN outside [snd_una copy,
   tx_next) is dropped at issue and counted (GI_PROBE is exempt from the
   lower bound).
-- Reads fetch up to 4 KB of one message inside one 4 KB page, covering as
-  many whole packets as fit. At most ``max_reads`` new-data reads are in
-  flight, each with its own ID, into a staging ring of 128-byte lines
-  allocated in issue order. ``retx_slots`` slots of 4 KB with their own IDs
-  serve resends only. New-data packets leave in the order their reads were
-  issued.
+- A new-data read fetches up to 4 KB of one message inside one 4 KB page,
+  covering as many whole packets as fit. A resend read fetches one packet.
+- Every read has its own ID and a staging slot of 33 lines of 128 bytes. The
+  pool of ``max_reads`` IDs (AXI IDs from 0) serves resends and new data
+  alike. The ``retx_slots`` spare IDs (AXI IDs from 0x20) serve resends only,
+  when the pool is full, so a resend read can start while new data fills the
+  pool. A turn takes its ID in the first stage and gives it back when it has nothing
+  to read.
+- A GI_UPDATE, GI_POST or GI_PROBE that finds a resend pending for its QP
+  issues the first one itself on a free spare ID, without a turn.
+- Resend reads are requested before new-data reads. Resends leave in the
+  order their reads were issued, ahead of new data, and new data leaves in
+  the order its reads were issued.
 - GI_FLUSH sets tx_limit to tx_next, clears the QP's pending resends and
   disables it, then ``flush_done`` names the QP once nothing of it is queued
   for transmit.
@@ -409,9 +450,10 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
 - A read with an error response reports ``dma_err`` for its QP and the packet
   is not sent.
 
-Every generator instruction carries psn_b = tx_limit, psn_c = snd_una copy
-and mtu_log. PP_EVENTS counts every event, PP_TIMEOUTS every timeout of the
-current generation, PP_RETX_REQ every event whose instruction asks for a
+Every generator instruction but GI_ACK carries psn_b = tx_limit, psn_c =
+snd_una copy and mtu_log. PP_EVENTS counts every event, PP_TIMEOUTS every
+timeout of the current generation that is acted on (not one that only
+restarts the timer), PP_RETX_REQ every event whose instruction asks for a
 resend. TIMEOUT_BASE must be at least 1.
 
 Timer
@@ -449,7 +491,8 @@ up to ``upto_idx``, each with a wr_id read from its work entry and its
 status, freeing their cache slots. ``rcq_req`` completes one RQ entry.
 
 Drain, on qp_reset, CR_FATAL, a DMA_ERROR receive completion, a payload read
-error (``dma_err``) or an error response on its own transfers for the QP:
+error (``dma_err``), or an error response to a work-entry read, a wr_id read
+or a completion write for the QP:
 
 1. QP state to draining. ``rcv_init`` close to placement. QP_CMD flush into
    the event buffer.
@@ -457,12 +500,33 @@ error (``dma_err``) or an error response on its own transfers for the QP:
    generator for the QP.
 3. Pulse ``fence_req``, wait until both ``fence_done`` are high, and take
    every receive completion request offered before that.
-4. Write the remaining completions in order: the error status for the
-   oldest uncompleted send entry (for an error), FLUSHED for every other
-   posted send and receive entry.
-5. QP state to error, or reset after qp_reset.
+4. Write FLUSHED for every posted receive entry that has not completed, and
+   wait until every completion requested so far has been written.
+5. Write the send completions in order: the error status for the oldest
+   uncompleted send entry (for an error), FLUSHED for every other posted send
+   entry. When a send completion of the QP already carries DMA_ERROR (its
+   wr_id read or its entry write failed), that entry is the error one and
+   the oldest uncompleted entry gets FLUSHED instead.
+6. QP state to error, or reset after qp_reset.
 
 One drain runs at a time. A second waits.
+
+Error intake. Errors go into the QP pipeline ahead of every other request,
+one a cycle, so nothing waits in the host interface and any number of QPs can
+fail at once. A ``dma_err`` pulse is taken in the cycle after it arrives. The
+completion writer and the work-entry fetch hold an error until it is taken,
+and a DMA_ERROR receive completion starts the drain itself. An error for a QP
+that is not ready changes nothing. Every QP that fails therefore drains
+exactly once, writes exactly one error completion on its send queue and
+FLUSHED for the other entries it still holds, and ``QP_STAT`` shows it in
+error with the cause. A DMA_ERROR receive completion is the one error
+completion on the receive queue.
+
+A completion entry whose write gets an error response is written once more,
+to the same slot and with DMA_ERROR, because software polls the slots in
+order and would otherwise wait on that slot for ever. New jobs wait until the
+rewrite is in the completion writer, and the drain counts the entry done when
+the rewrite is. A rewrite that fails as well leaves the slot unwritten.
 
 AXI arbitration: read addresses of the generator and the host interface
 round robin, write bursts of placement and the host interface round robin
@@ -494,14 +558,17 @@ Two Murphi models under ``model/`` are run by ``make model`` with rumur
      - States (``make model``)
    * - ``protocol.m``
      - one QP, two messages of two packets, window and receive window 4,
-       SACK map 3 bits, DUP_THRESH 2, ACK_COALESCE 2, two frames a
-       direction in flight, at most two frames lost, one duplicated, one
-       early timer expiry, one RX_COMPLETE skipped
+       SACK map 2 bits (the last PSN is seen only through the highest PSN
+       received), DUP_THRESH 2, ACK_COALESCE 2, two frames a direction in
+       flight, at most two frames lost, one duplicated, one early timer
+       expiry, one RX_COMPLETE skipped
      - every message confirmed and completed, none completed before the
-       receiver's completion point, no packet placed twice, no ACK beyond
-       the PSNs sent, no packet beyond the receive window, no QP failure
-       under these bounded faults, no deadlock
-     - 5,744,715
+       receiver's completion point, no packet placed twice, no ACK or
+       highest PSN beyond the PSNs sent, no packet beyond the receive
+       window, no QP failure under these bounded faults, every timeout that
+       counts a retry paid for by a fault (a lost frame, an ACK lost to a
+       full channel, a skipped RX_COMPLETE or the early expiry), no deadlock
+     - 9,035,419
    * - ``dispatch.m``
      - three QPs, three event entries, six events a run, cycle by cycle
        with the two event-read stages and four pipeline stages
@@ -533,8 +600,13 @@ Decisions the models forced:
   that arrives while resends are still queued in the generator must not
   count against the retry limit faster than the resends can leave. In the
   model the expiry waits for the generator to go quiet. In the RTL this is
-  the tx_next check and the timeout being far longer than generator
-  latency.
+  the tx_next check: a timeout acts only once every PSN granted has been
+  issued.
+- With the SACK map short of the window, the earlier burst rule (after a
+  timeout, resend snd_una and then holes below a SACKed PSN) breaks "every
+  timeout paid for by a fault": a PSN past the map costs a timeout of its
+  own. The ACK therefore carries the highest PSN received, and a timeout
+  with nothing SACKed resends the last PSN sent.
 - The scheduler pops a queue from its state at the clock edge. A QP pushed
   in a cycle is dispatched in the next cycle at the earliest, which gives
   the six-cycle loop of a hot QP.

@@ -14,8 +14,10 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
 | `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, their link filters, and a monitor of each engine's RX stream and read addresses |
+| `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, and events at every spacing |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
+| `nv_tb_cover.sv` | cover points of the test plan, bound into every engine |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |
@@ -73,3 +75,24 @@ Where the documents leave a choice open, the model takes the one below.
 - During a drain a queue may still complete entries normally, and from its first drain completion on only the drain pattern is accepted: the error status once for the oldest send, then FLUSHED.
 - Read data of different IDs is not interleaved beat by beat unless `+AXI_INTERLEAVE=1`. AXI4 allows it, but the interface document does not say whether the engine takes it.
 - The backpressure test leaves gaps inside received frames (`+LINK_BUBBLE_PCT`). AXI4-Stream allows them and the interface document does not exclude them.
+
+## Coverage
+
+`make coverage` builds this testbench in Verilator with `LAYOUT=1`, which gives both engines the layout configuration (256 QPs, 1,024 event entries), and runs `tests.list` there beside the unit testbenches. Tests that open QPs numbered 256 or above are left out in `coverage_skip.list`, each with its reason. The lines and branches of the testbench itself are not counted (`coverage.vlt`).
+
+The cover points are covergroups in `nv_tb_cover.sv`, sampled in both engines. Verilator counts their bins into the coverage data, and the target fails when a bin of this file has no hit. The simulator compiles them but reports nothing.
+
+| Group | Bin | Hit when |
+| --- | --- | --- |
+| corner | `new_and_return` | a notice and a return for the same QP reach the scheduler in one cycle, with `ret_last` set and clear |
+| corner | `timeout_meets_emptying_ack` | the timer hands over an expiry of a QP between the pipeline reading an ACK that moves snd_una to snd_nxt (S2) and the timer taking that ACK's command |
+| corner | `sender_psn_wrap` | the pipeline reads an ACK for a QP whose snd_nxt has wrapped past 2^24 while snd_una has not |
+| corner | `receiver_psn_wrap` | placement takes a packet with PSN 2^24 − 1 |
+| corner | `duplicate_after_completion` | placement judges a packet duplicate whose message already has its completion marker |
+| corner | `full_buffer_timer_pending` | the timer offers an expiry while the event buffer refuses network credits for want of room, waiting and taken |
+| drop | one bin a class | the counter of that drop class steps (RX_BAD_FLAG to RX_FIFO_FULL, PL_DUPLICATE to PL_COMPLETE_SKIPPED, PP_ACK_IGNORED, PP_STALE_TIMEOUT, PP_NOT_READY, TX_RETX_DROPPED, HI_DB_IGNORED, HI_CQ_OVERRUN, HI_CMD_REFUSED) |
+| completion | one bin a status | a completion entry with that status is built for writing |
+| qp_state | `open`, `reset_ready`, `retry_exceeded`, `dma_error`, `reset_error`, `drained_reset`, `drained_retry`, `drained_dma` | the QP table writes that change of state, with its cause |
+| reset | `engine_reset` | the engine's `rst_n` falls within 32 cycles of a valid on its streams or its AXI master |
+| reset | `qp_reset` | a qp_reset of a ready QP is accepted within 32 cycles of such traffic |
+

@@ -1197,7 +1197,6 @@ package nv_tb_errors_pkg;
     endtask
 
     task test_random_errors();
-      int lengths[$];
       check_packet_count = 0;
       host_cq_setup(0, 0, 10);
       host_cq_setup(1, 0, 10);
@@ -1208,20 +1207,7 @@ package nv_tb_errors_pkg;
       join_none
       fork
         read_error_pair(150, 250);
-        begin
-          for (int m = 0; m < 6; m++)
-            for (int i = 0; i < 8; i++) begin
-              lengths.push_back(rand_range(0, 20000));
-              recv(1, 200 + i, lengths[$]);
-              recv(0, 100 + i, lengths[$]);
-            end
-          settle();
-          for (int m = 0; m < 6; m++)
-            for (int i = 0; i < 8; i++) begin
-              send(0, 100 + i, lengths[m * 8 + i]);
-              send(1, 200 + i, lengths[m * 8 + i]);
-            end
-        end
+        exchange_pairs(6);
       join
       wait_idle("random_errors");
       stop_background = 1;

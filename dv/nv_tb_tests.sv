@@ -357,23 +357,28 @@ package nv_tb_tests_pkg;
     endtask
 
     task test_backpressure();
-      int lengths[$];
       host_cq_setup(0, 0, 10);
       host_cq_setup(1, 0, 10);
       for (int i = 0; i < 8; i++) open_pair(100 + i, 200 + i, rand_range(9, 12), $urandom, $urandom);
-      for (int m = 0; m < 8; m++)
+      exchange_pairs(8);
+      wait_idle("backpressure");
+    endtask
+
+    // Messages of random length both ways on QP pairs 100 + i and 200 + i
+    task exchange_pairs(input int messages);
+      int lengths[$];
+      for (int m = 0; m < messages; m++)
         for (int i = 0; i < 8; i++) begin
           lengths.push_back(rand_range(0, 20000));
           recv(1, 200 + i, lengths[$]);
           recv(0, 100 + i, lengths[$]);
         end
       settle();
-      for (int m = 0; m < 8; m++)
+      for (int m = 0; m < messages; m++)
         for (int i = 0; i < 8; i++) begin
           send(0, 100 + i, lengths[m * 8 + i]);
           send(1, 200 + i, lengths[m * 8 + i]);
         end
-      wait_idle("backpressure");
     endtask
 
     task test_loss();

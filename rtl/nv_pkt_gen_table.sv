@@ -83,21 +83,24 @@ module nv_pkt_gen_table
   } state_t;
 
   typedef struct packed {
-    nv_pg_op_e   kind;
-    qidx_t       qpn;
-    psn_t        psn_a;
-    psn_t        psn_b;
-    psn_t        psn_c;
-    msn_t        msn;
-    slot_t       slot;
-    mtu_log_t    mtu_log;
-    sack_t       mask;       // based at psn_a
-    logic        has_id;
-    read_id_t    read_id;
-    logic        fwd_t2;     // T2 holds the same QP
-    logic        fwd_wb;     // the last T2 write was the same QP
-    logic        snoop_hit;
-    nv_pg_next_t snoop;
+    nv_pg_op_e          kind;
+    qidx_t              qpn;
+    psn_t               psn_a;
+    psn_t               psn_b;
+    psn_t               psn_c;
+    msn_t               msn;
+    slot_t              slot;
+    mtu_log_t           mtu_log;
+    sack_t              mask;         // based at psn_a
+    logic               rebase_up;    // mask moves to higher bits
+    logic               rebase_down;
+    logic [SHIFT_W-1:0] rebase_shift;
+    logic               has_id;
+    read_id_t           read_id;
+    logic               fwd_t2;       // T2 holds the same QP
+    logic               fwd_wb;       // the last T2 write was the same QP
+    logic               snoop_hit;
+    nv_pg_next_t        snoop;
   } t1_t;
 
   typedef struct packed {
@@ -314,6 +317,19 @@ module nv_pkt_gen_table
       .rdata(txn_rd_psn)
   );
 
+  // T0 REBASE
+  // Resend mask moved from base psn_a to base psn_c. The PSN distance is taken here and only the
+  // shift is left to T1, so that no subtract sits in series with the resend pick.
+  psn_t rebase_dist;
+  psn_t rebase_back;
+  logic rebase_up;
+  logic rebase_down;
+
+  assign rebase_dist = instr.psn_a - instr.psn_c;
+  assign rebase_back = instr.psn_c - instr.psn_a;
+  assign rebase_up   = !rebase_dist[PSN_W-1] && (rebase_dist < psn_t'(MASK_W));
+  assign rebase_down = rebase_dist[PSN_W-1] && (rebase_back < psn_t'(MASK_W));
+
   // T0 TO T1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,40 +340,35 @@ module nv_pkt_gen_table
   end
 
   always_ff @(posedge clk) begin
-    t1.kind      <= t0_kind;
-    t1.qpn       <= t0_qpn;
-    t1.psn_a     <= instr.psn_a;
-    t1.psn_b     <= instr.psn_b;
-    t1.psn_c     <= instr.psn_c;
-    t1.msn       <= instr.msn;
-    t1.slot      <= instr.slot;
-    t1.mtu_log   <= instr.mtu_log;
-    t1.mask      <= instr.mask;
-    t1.has_id    <= pop_reserve;
-    t1.read_id   <= pop_id;
-    t1.fwd_t2    <= t1_valid && (t1.qpn == t0_qpn);
-    t1.fwd_wb    <= t2_valid && (t2.qpn == t0_qpn);
-    t1.snoop_hit <= t7_write && (t7_qpn == t0_qpn);
-    t1.snoop     <= t7_next;
+    t1.kind         <= t0_kind;
+    t1.qpn          <= t0_qpn;
+    t1.psn_a        <= instr.psn_a;
+    t1.psn_b        <= instr.psn_b;
+    t1.psn_c        <= instr.psn_c;
+    t1.msn          <= instr.msn;
+    t1.slot         <= instr.slot;
+    t1.mtu_log      <= instr.mtu_log;
+    t1.mask         <= instr.mask;
+    t1.rebase_up    <= rebase_up;
+    t1.rebase_down  <= rebase_down;
+    t1.rebase_shift <= rebase_dist[PSN_W-1] ? rebase_back[SHIFT_W-1:0] : rebase_dist[SHIFT_W-1:0];
+    t1.has_id       <= pop_reserve;
+    t1.read_id      <= pop_id;
+    t1.fwd_t2       <= t1_valid && (t1.qpn == t0_qpn);
+    t1.fwd_wb       <= t2_valid && (t2.qpn == t0_qpn);
+    t1.snoop_hit    <= t7_write && (t7_qpn == t0_qpn);
+    t1.snoop        <= t7_next;
   end
 
   // T1 REBASE
-  // Resend mask moved from base psn_a to base psn_c
-  psn_t  rebase_dist;
-  psn_t  rebase_back;
   sack_t t1_mask;
-
-  assign rebase_dist = t1.psn_a - t1.psn_c;
-  assign rebase_back = t1.psn_c - t1.psn_a;
 
   always_comb begin
     t1_mask = '0;
-    if (!rebase_dist[PSN_W-1]) begin
-      if (rebase_dist < psn_t'(MASK_W)) begin
-        t1_mask = t1.mask << rebase_dist[SHIFT_W-1:0];
-      end
-    end else if (rebase_back < psn_t'(MASK_W)) begin
-      t1_mask = t1.mask >> rebase_back[SHIFT_W-1:0];
+    if (t1.rebase_up) begin
+      t1_mask = t1.mask << t1.rebase_shift;
+    end else if (t1.rebase_down) begin
+      t1_mask = t1.mask >> t1.rebase_shift;
     end
   end
 
@@ -397,9 +408,36 @@ module nv_pkt_gen_table
     end
   end
 
+  // T1 KEPT MASK
+  // Advance of una over psn_c. Each source of the forwarded una has its own subtract, and the
+  // source is selected after the compare to keep the forwarding mux out of the subtract.
+  psn_t               advance_t2;
+  psn_t               advance_wb;
+  psn_t               advance_read;
+  logic               kept_any;
+  logic [SHIFT_W-1:0] kept_shift;
+  sack_t              kept_mask;
+
+  assign advance_t2   = t1.psn_c - t2.ctl.una;
+  assign advance_wb   = t1.psn_c - wb_ctl.una;
+  assign advance_read = t1.psn_c - ctl_rdata.una;
+
+  always_comb begin
+    if (fwd_t2) begin
+      kept_any   = advance_t2 < psn_t'(MASK_W);
+      kept_shift = advance_t2[SHIFT_W-1:0];
+    end else if (fwd_wb) begin
+      kept_any   = advance_wb < psn_t'(MASK_W);
+      kept_shift = advance_wb[SHIFT_W-1:0];
+    end else begin
+      kept_any   = advance_read < psn_t'(MASK_W);
+      kept_shift = advance_read[SHIFT_W-1:0];
+    end
+  end
+
+  assign kept_mask = kept_any ? (f_pend.mask >> kept_shift) : '0;
+
   // T1 APPLY
-  psn_t                    una_advance;
-  sack_t                   kept_mask;
   nv_pg_ctl_t              n_ctl;
   nv_pg_pend_t             n_pend;
   logic        [LANES-1:0] n_lane_we;
@@ -412,9 +450,6 @@ module nv_pkt_gen_table
   logic                    n_remaining;
   logic                    n_push_retx;
   logic                    n_data_issue;
-
-  assign una_advance = t1.psn_c - f_ctl.una;
-  assign kept_mask   = (una_advance < psn_t'(MASK_W)) ? (f_pend.mask >> una_advance[SHIFT_W-1:0]) : '0;
 
   always_comb begin
     n_ctl        = f_ctl;

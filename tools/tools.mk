@@ -23,7 +23,7 @@ SYNTH_LAYOUT_RUN = $(MAKE) --no-print-directory -f tools/synth.mk SYNTH_CONFIG=s
   SYNTH_DIR=$(BUILD)/synth-layout SYNTH_STAGES=$(BUILD)/synth-layout/stages synth
 
 # Equivalence of the 256-QP netlist with its RTL, from the stages of SYNTH_LAYOUT_RUN
-EQCHECK_RUN = $(MAKE) --no-print-directory -f tools/eqcheck.mk SYNTH_CONFIG=syn/layout.mk \
+EQUIV_RUN = $(MAKE) --no-print-directory -f tools/eqcheck.mk SYNTH_CONFIG=syn/layout.mk \
   SYNTH_DIR=$(BUILD)/synth-layout EQCHECK_DIR=$(BUILD)/eqcheck eqcheck
 
 # Gate-level simulation: cell models without their timing

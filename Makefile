@@ -11,7 +11,7 @@ export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT SIM_R
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
 SLANG := slang --quiet
 
-.PHONY: all ci lint test test-unit test-top elab synth synth-layout eqcheck gls pnr model formal mutants regs coverage clean
+.PHONY: all ci lint test test-unit test-top elab synth synth-layout equiv gls pnr model formal mutants regs coverage clean
 
 all: lint test elab
 
@@ -50,8 +50,8 @@ synth-layout:
 	$(SYNTH_LAYOUT_RUN)
 
 # EQUIVALENCE (outside CI)
-eqcheck:
-	$(EQCHECK_RUN)
+equiv:
+	$(EQUIV_RUN)
 
 # GATE-LEVEL SIMULATION (outside CI)
 # One top-level test on the netlist of synth-layout, with the ASAP7 cell models.

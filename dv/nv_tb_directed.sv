@@ -255,22 +255,16 @@ package nv_tb_directed_pkg;
       super.new();
       case (test_name)
         "lost_last_ack", "lost_retx": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
+          timer_defaults(16, 64);
         end
         "rx_write_error": begin
-          timer_div = setting("TIMER_DIV", timer_div, 8);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 32);
-          retry_limit = setting("RETRY_LIMIT", retry_limit, 3);
+          timer_defaults(8, 32, 3);
         end
         "loss_burst": begin
-          timer_div = setting("TIMER_DIV", timer_div, 32);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
+          timer_defaults(32, 64);
         end
         "peer_down": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
-          retry_limit = setting("RETRY_LIMIT", retry_limit, 4);
+          timer_defaults(16, 64, 4);
         end
         default: ;
       endcase
@@ -278,6 +272,13 @@ package nv_tb_directed_pkg;
 
     function int setting(string name, int value, int fallback);
       return $test$plusargs({name, "="}) ? value : fallback;
+    endfunction
+
+    // A test's timer, timeout and retry settings where no plusarg gives them
+    function void timer_defaults(int div, int base, int limit = -1);
+      timer_div = setting("TIMER_DIV", timer_div, div);
+      timeout_base = setting("TIMEOUT_BASE", timeout_base, base);
+      if (limit >= 0) retry_limit = setting("RETRY_LIMIT", retry_limit, limit);
     endfunction
 
     task counter(input int e, input string name, output int unsigned value);

@@ -224,13 +224,10 @@ package nv_tb_errors_pkg;
       super.new();
       case (test_name)
         "engine_reset_a", "engine_reset_b": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
-          retry_limit = setting("RETRY_LIMIT", retry_limit, 3);
+          timer_defaults(16, 64, 3);
         end
         "rx_drops", "no_recv_buffer": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
+          timer_defaults(16, 64);
         end
         default: ;
       endcase

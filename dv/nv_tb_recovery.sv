@@ -168,26 +168,19 @@ package nv_tb_recovery_pkg;
       super.new();
       case (test_name)
         "timeout_ack_race": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 32);
+          timer_defaults(16, 32);
         end
         "timer_full_buffer", "skipped_complete": begin
-          timer_div = setting("TIMER_DIV", timer_div, 64);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
+          timer_defaults(64, 64);
         end
         "retry_in_flight": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 32);
-          retry_limit = setting("RETRY_LIMIT", retry_limit, 3);
+          timer_defaults(16, 32, 3);
         end
         "burst_full_window", "burst_psn_wrap", "burst_tail_ack": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
+          timer_defaults(16, 64);
         end
         "tx_pause_timeout": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
-          retry_limit = setting("RETRY_LIMIT", retry_limit, 1);
+          timer_defaults(16, 64, 1);
         end
         default: ;
       endcase

@@ -130,9 +130,7 @@ package nv_tb_scale_pkg;
       case (test_name)
         "retx_latency_5us": host_latency = 5 * CYCLES_PER_US;
         "error_burst", "cq_write_error": begin
-          timer_div = setting("TIMER_DIV", timer_div, 16);
-          timeout_base = setting("TIMEOUT_BASE", timeout_base, 64);
-          retry_limit = setting("RETRY_LIMIT", retry_limit, 3);
+          timer_defaults(16, 64, 3);
         end
         default: ;
       endcase

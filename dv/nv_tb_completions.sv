@@ -1,0 +1,1090 @@
+// Top-level tests of completion rings: wrap, overrun, failed writes and rate
+package nv_tb_completions_pkg;
+  import nv_tb_pkg::*;
+  import nv_tb_model_pkg::*;
+  import nv_tb_host_pkg::*;
+  import nv_tb_link_pkg::*;
+  import nv_tb_tests_pkg::*;
+  import nv_tb_directed_pkg::*;
+  import nv_tb_errors_pkg::*;
+  import nv_tb_recovery_pkg::*;
+  import nv_tb_scale_pkg::*;
+  import nv_tb_rx_rate_pkg::*;
+
+  localparam int CPL_WRITE_ID = 'h30;
+  localparam int ENTRIES_PER_LINE = LINE_BYTES / CQE_BYTES;
+
+  // WRITE BEATS FROM THE MEMORY TAP
+  typedef struct {
+    int              engine;
+    int              id;
+    longint unsigned addr;
+    logic [1023:0]   data;
+    logic [127:0]    strb;
+    bit              error;
+  } nv_tb_write_beat_t;
+
+  bit                snoop_on;
+  nv_tb_write_beat_t snooped[$];
+
+  // One completion entry as 32 bytes
+  function automatic nv_tb_cqe_t unpack_cqe(logic [255:0] bits);
+    nv_tb_cqe_t c;
+    c.wr_id = bits[63:0];
+    c.byte_count = bits[95:64];
+    c.index = bits[111:96];
+    c.qpn = bits[127:112];
+    c.status = bits[135:128];
+    c.recv = bits[136];
+    c.reserved_ok = bits[143:137] == 0 && bits[247:144] == 0 && bits[255:249] == 0;
+    return c;
+  endfunction
+
+  function automatic bit cqe_phase(logic [255:0] bits);
+    return bits[248];
+  endfunction
+
+  // RING STATE AS THE TESTBENCH SEES IT
+  class nv_tb_cq_ring;
+    int              engine;
+    int              cq;
+    longint unsigned base;
+    int              log_size;
+    longint unsigned written;          // completions written, one per new slot
+    longint unsigned consumer;         // next slot the poller reads
+    longint unsigned returned;         // last consumer index written to CQ_DOORBELL
+    longint unsigned posted;           // work entries posted on queues of this CQ
+    longint unsigned completed;        // of those, completed or known dropped
+    bit              held;             // software does not poll this ring
+    logic [255:0]    shadow[int];      // last content written to each slot
+    logic [255:0]    failed[int];      // slots whose write failed, waiting for the rewrite
+    int              rewrites;
+    int              repeats;
+
+    function int size();
+      return 1 << log_size;
+    endfunction
+
+    function bit holds(longint unsigned addr);
+      return addr >= base && addr < base + size() * CQE_BYTES;
+    endfunction
+
+    function void clear();
+      written = 0;
+      consumer = 0;
+      returned = 0;
+      posted = 0;
+      completed = 0;
+      shadow.delete();
+      failed.delete();
+    endfunction
+  endclass
+
+  // An entry whose first write got an error response
+  class nv_tb_failed_entry;
+    int           engine;
+    int           cq;
+    int           slot;
+    nv_tb_cqe_t   entry;
+    int           beat_entries;
+    bit           rewritten;
+  endclass
+
+  // Status rules of a QP drained for a failed completion write
+  class nv_tb_taken_qp;
+    bit failed_key[string];
+    bit flushed[2];
+    int dma_errors[2];
+    int failed_sends;
+    int count[2][5];
+  endclass
+
+  class nv_tb_completions extends nv_tb_rx_rate;
+    nv_tb_cq_ring      cq_rings[int];       // key engine * 256 + CQ
+    nv_tb_failed_entry failures[$];
+    nv_tb_taken_qp     taken[int];          // key engine * 65536 + QPN
+    int                beat_histogram[int]; // entries a completion write beat
+    longint unsigned   cpl_count;
+    longint unsigned   cpl_first_cycle;
+    longint unsigned   cpl_last_cycle;
+    longint unsigned   cpl_cycles[$];       // cycle of every completion polled
+
+    function new();
+      super.new();
+      case (test_name)
+        "cq_ring_wrap", "cq_write_beat": timer_defaults(16, 64);
+        "cq_rate": timer_defaults(32, 128);
+        default: ;
+      endcase
+    endfunction
+
+    // RINGS
+    function nv_tb_cq_ring ring(int e, int cq);
+      if (!cq_rings.exists(e * 256 + cq)) return null;
+      return cq_rings[e * 256 + cq];
+    endfunction
+
+    // A ring at a chosen byte offset from a 4 KB boundary, which must be a
+    // multiple of its size. The host's table gets it too unless it is held.
+    task cq_create(input int e, input int cq, input int log_size, input longint unsigned offset = 0,
+                   input bit held = 0);
+      nv_tb_cq_ring r = new;
+      longint unsigned bytes = (64'd1 << log_size) * CQE_BYTES;
+      if (offset % bytes != 0) tb_error($sformatf("cq_create: CQ %0d of %0d bytes at offset %0d", cq, bytes, offset));
+      r.engine = e;
+      r.cq = cq;
+      r.log_size = log_size;
+      r.base = get_store(e).alloc(bytes + offset, bytes < 4096 ? 4096 : bytes, 0) + offset;
+      r.held = held;
+      r.clear();
+      get_store(e).fill(r.base, bytes, 8'h00);
+      void'(get_store(e).add_region(r.base, bytes, $sformatf("CQ %0d ring", cq)));
+      cq_rings[e * 256 + cq] = r;
+      cq_command(r);
+      if (!held) begin
+        cq_ring_t h;
+        h.base = r.base;
+        h.log = log_size;
+        h.consumer = 0;
+        h.region = -1;
+        hosts[e].cqs[cq] = h;
+      end
+    endtask
+
+    task cq_command(nv_tb_cq_ring r);
+      hosts[r.engine].lock();
+      hosts[r.engine].reg_write(REG_CQ_BASE_LO, r.base[31:0]);
+      hosts[r.engine].reg_write(REG_CQ_BASE_HI, r.base[63:32]);
+      hosts[r.engine].reg_write(REG_CQ_LOG, r.log_size);
+      hosts[r.engine].reg_write(REG_CQ_CMD, r.cq);
+      hosts[r.engine].unlock();
+    endtask
+
+    task cq_doorbell(nv_tb_cq_ring r, longint unsigned consumer);
+      r.returned = consumer;
+      hosts[r.engine].reg_write(REG_CQ_DOORBELL, {8'd0, 8'(r.cq), 16'(consumer)});
+    endtask
+
+    // WRITE CHECK
+    // Every completion write is held against the ring sequence: a new entry
+    // goes to slot (written mod size) with that pass's phase and only into a
+    // slot software has returned, a failed entry comes back once with
+    // DMA_ERROR, and nothing else lands in a ring.
+    function nv_tb_cq_ring ring_at(int e, longint unsigned addr);
+      foreach (cq_rings[key])
+        if (cq_rings[key].engine == e && cq_rings[key].holds(addr)) return cq_rings[key];
+      return null;
+    endfunction
+
+    function void check_beat(nv_tb_write_beat_t b);
+      int entries = 0;
+      nv_tb_failed_entry beat_failures[$];
+      for (int k = 0; k < ENTRIES_PER_LINE; k++) begin
+        logic [31:0] strobes = b.strb[CQE_BYTES * k +: CQE_BYTES];
+        longint unsigned addr = b.addr + CQE_BYTES * k;
+        nv_tb_cq_ring r;
+        if (strobes == 0) continue;
+        r = ring_at(b.engine, addr);
+        if (b.id != CPL_WRITE_ID) begin
+          if (r != null)
+            tb_error($sformatf("cq: engine %0d write ID 0x%0h into CQ %0d slot %0d", b.engine, b.id, r.cq,
+                               (addr - r.base) / CQE_BYTES));
+          continue;
+        end
+        entries++;
+        if (r == null) begin
+          tb_error($sformatf("cq: engine %0d completion write to 0x%0h, outside every ring", b.engine, addr));
+          continue;
+        end
+        if (strobes != '1) begin
+          tb_error($sformatf("cq: engine %0d CQ %0d slot %0d written in part (strobes %08h)", b.engine, r.cq,
+                             (addr - r.base) / CQE_BYTES, strobes));
+          continue;
+        end
+        check_entry_write(r, int'((addr - r.base) / CQE_BYTES), b.data[256 * k +: 256], b.error, beat_failures);
+      end
+      if (b.id == CPL_WRITE_ID && entries > 0) begin
+        beat_histogram[entries] = beat_histogram.exists(entries) ? beat_histogram[entries] + 1 : 1;
+        foreach (beat_failures[i]) beat_failures[i].beat_entries = entries;
+      end
+    endfunction
+
+    function void check_entry_write(nv_tb_cq_ring r, int slot, logic [255:0] bits, bit error,
+                                    ref nv_tb_failed_entry beat_failures[$]);
+      nv_tb_cqe_t c = unpack_cqe(bits);
+      string where = $sformatf("cq: engine %0d CQ %0d slot %0d", r.engine, r.cq, slot);
+      int next_slot = int'(r.written & (r.size() - 1));
+      bit phase = !r.written[r.log_size];
+
+      // Rewrite of an entry whose write failed
+      if (r.failed.exists(slot)) begin
+        nv_tb_cqe_t f = unpack_cqe(r.failed[slot]);
+        if (c.status != ST_DMA_ERROR || c.wr_id != f.wr_id || c.index != f.index || c.qpn != f.qpn ||
+            c.recv != f.recv || cqe_phase(bits) != cqe_phase(r.failed[slot]) || (!f.recv && c.byte_count != f.byte_count))
+          tb_error($sformatf("%s rewritten as QPN %0d %s index %0d wr_id 0x%0h bytes %0d %s phase %0d, expected the failed entry (QPN %0d index %0d wr_id 0x%0h bytes %0d) with DMA_ERROR",
+                             where, c.qpn, c.recv ? "recv" : "send", c.index, c.wr_id, c.byte_count,
+                             status_name(c.status), cqe_phase(bits), f.qpn, f.index, f.wr_id, f.byte_count));
+        r.failed.delete(slot);
+        foreach (failures[i])
+          if (failures[i].engine == r.engine && failures[i].cq == r.cq && failures[i].slot == slot)
+            failures[i].rewritten = 1;
+        r.rewrites++;
+        if (!error) r.shadow[slot] = bits;
+        return;
+      end
+
+      // The next completion of the ring
+      if (slot == next_slot && !(r.shadow.exists(slot) && r.shadow[slot] == bits)) begin
+        if (cqe_phase(bits) != phase)
+          tb_error($sformatf("%s: completion %0d written with phase %0d, expected %0d", where, r.written,
+                             cqe_phase(bits), phase));
+        if (longint'(r.written) - longint'(r.returned) >= r.size())
+          tb_error($sformatf("%s: completion %0d written while software has returned only %0d slots (ring of %0d)",
+                             where, r.written, r.returned, r.size()));
+        r.written++;
+        if (error) begin
+          nv_tb_failed_entry f = new;
+          f.engine = r.engine;
+          f.cq = r.cq;
+          f.slot = slot;
+          f.entry = c;
+          r.failed[slot] = bits;
+          failures.push_back(f);
+          beat_failures.push_back(f);
+          take_over(r.engine, c);
+        end else begin
+          r.shadow[slot] = bits;
+        end
+        return;
+      end
+
+      // The same bytes again, which software cannot tell from the first write
+      if (r.shadow.exists(slot) && r.shadow[slot] == bits) begin
+        r.repeats++;
+        return;
+      end
+      tb_error($sformatf("%s written (QPN %0d %s index %0d %s phase %0d), but the next completion goes to slot %0d",
+                         where, c.qpn, c.recv ? "recv" : "send", c.index, status_name(c.status), cqe_phase(bits),
+                         next_slot));
+    endfunction
+
+    function void drain_snooped();
+      while (snooped.size() != 0) check_beat(snooped.pop_front());
+    endfunction
+
+    // DRAINED QPS
+    // From a failed completion write on, the test judges the QP's entries
+    // itself: the failed entries carry DMA_ERROR, the send queue has one error
+    // completion, and FLUSHED ends each queue.
+    function void take_over(int e, nv_tb_cqe_t c);
+      int key = e * 65536 + c.qpn;
+      if (!taken.exists(key)) begin
+        taken[key] = new;
+        model.expect_drain(e, c.qpn, ST_DMA_ERROR);
+      end
+      taken[key].failed_key[$sformatf("%0d/%0d", c.recv, c.index)] = 1;
+      if (!c.recv) taken[key].failed_sends++;
+    endfunction
+
+    function void taken_completion(int e, nv_tb_cqe_t c);
+      nv_tb_taken_qp t = taken[e * 65536 + c.qpn];
+      nv_tb_qp qp = model.find(e, c.qpn);
+      string where = $sformatf("cq: engine %0d CQ %0d slot %0d QPN %0d %s index %0d", e, c.cq, c.slot, c.qpn,
+                               c.recv ? "recv" : "send", c.index);
+      bit failed = t.failed_key.exists($sformatf("%0d/%0d", c.recv, c.index));
+      int normal;
+      model.completions_seen[e]++;
+      if (!c.reserved_ok) tb_error($sformatf("%s has nonzero reserved bits", where));
+      if (c.status <= ST_FLUSHED) t.count[c.recv][c.status]++;
+      if (c.recv) begin
+        nv_tb_recv_entry entry;
+        nv_tb_qp peer = model.find(qp.peer_engine, qp.peer_qpn);
+        if (qp.rq_pending.size() == 0) begin
+          tb_error($sformatf("%s: extra receive completion", where));
+          return;
+        end
+        entry = qp.rq_pending.pop_front();
+        get_store(e).close_region(entry.region);
+        qp.recv_done++;
+        if (c.index != entry.index || c.wr_id != entry.wr_id)
+          tb_error($sformatf("%s wr_id 0x%0h, expected index %0d wr_id 0x%0h", where, c.wr_id, entry.index,
+                             entry.wr_id));
+        normal = -1;
+        if (peer != null && entry.position < peer.messages.size())
+          normal = peer.messages[entry.position].length > entry.length ? ST_LENGTH_ERROR : ST_OK;
+        if (c.status <= ST_FLUSHED) qp.status_count[c.status]++;
+        if (c.status == ST_OK && normal == ST_OK) begin
+          nv_tb_message sent = peer.messages[entry.position];
+          if (c.byte_count != sent.length[31:0])
+            tb_error($sformatf("%s byte count %0d, expected the message length %0d", where, c.byte_count, sent.length));
+          if (!entry.checked) void'(model.compare_buffer(e, entry, peer.engine, sent, peer.mtu_log, where));
+          entry.checked = 1;
+        end
+      end else begin
+        nv_tb_send_entry entry;
+        if (qp.sq_pending.size() == 0) begin
+          tb_error($sformatf("%s: extra send completion", where));
+          return;
+        end
+        entry = qp.sq_pending.pop_front();
+        qp.send_done++;
+        if (c.index != entry.index || c.wr_id != entry.wr_id || c.byte_count != entry.length[31:0])
+          tb_error($sformatf("%s wr_id 0x%0h bytes %0d, expected index %0d wr_id 0x%0h bytes %0d", where, c.wr_id,
+                             c.byte_count, entry.index, entry.wr_id, entry.length));
+        normal = entry.msn < 0 ? ST_LENGTH_ERROR : ST_OK;
+        if (c.status <= ST_FLUSHED) qp.status_count[c.status]++;
+      end
+
+      if (failed) begin
+        if (c.status != ST_DMA_ERROR)
+          tb_error($sformatf("%s: its first write failed, so it must read DMA_ERROR, not %s", where,
+                             status_name(c.status)));
+        t.dma_errors[c.recv]++;
+        return;
+      end
+      if (t.flushed[c.recv]) begin
+        if (c.status != ST_FLUSHED)
+          tb_error($sformatf("%s %s after the queue's drain began, expected FLUSHED", where, status_name(c.status)));
+        return;
+      end
+      if (c.status == ST_FLUSHED) begin
+        t.flushed[c.recv] = 1;
+        return;
+      end
+      if (!c.recv && c.status == ST_DMA_ERROR && t.failed_sends == 0 && t.dma_errors[0] == 0) begin
+        t.dma_errors[0]++;
+        t.flushed[0] = 1;
+        return;
+      end
+      if (c.status != normal)
+        tb_error($sformatf("%s %s, expected %s, FLUSHED%s", where, status_name(c.status),
+                           normal < 0 ? "no completion before the drain" : status_name(normal),
+                           !c.recv && t.failed_sends == 0 ? " or one DMA_ERROR" : ""));
+    endfunction
+
+    // POLLING
+    // One poller for both engines: the tap is checked first, then every ring
+    // not held is read up to its first slot without the current phase, and
+    // one doorbell returns the slots read.
+    function void account(int e, nv_tb_cqe_t c);
+      nv_tb_cq_ring r = ring(e, c.cq);
+      r.completed++;
+      if (hosts[e].rings.exists(c.qpn)) begin
+        if (c.recv) hosts[e].rings[c.qpn].rq_outstanding--;
+        else hosts[e].rings[c.qpn].sq_outstanding--;
+      end
+      if (cpl_count == 0) cpl_first_cycle = cycle;
+      cpl_last_cycle = cycle;
+      cpl_count++;
+      cpl_cycles.push_back(cycle);
+    endfunction
+
+    function void handle_completion(int e, nv_tb_cqe_t c);
+      account(e, c);
+      if (taken.exists(e * 65536 + c.qpn)) taken_completion(e, c);
+      else model.completion(e, c);
+    endfunction
+
+    // Reads slot consumer of a ring, returns 0 when its phase is not the current one
+    function bit read_slot(nv_tb_cq_ring r, output nv_tb_cqe_t c);
+      nv_tb_store store = get_store(r.engine);
+      longint unsigned addr = r.base + (r.consumer & (r.size() - 1)) * CQE_BYTES;
+      bit phase = !r.consumer[r.log_size];
+      if ((store.read_byte(addr + 31) & 1) != phase) return 0;
+      c = decode_cqe(store, addr);
+      c.cq = r.cq;
+      c.slot = r.consumer & 16'hFFFF;
+      r.consumer = (r.consumer + 1) & 16'hFFFF;
+      return 1;
+    endfunction
+
+    task run_pollers();
+      forever begin
+        nv_tb_cq_ring list[$];
+        drain_snooped();
+        foreach (cq_rings[key]) if (!cq_rings[key].held) list.push_back(cq_rings[key]);
+        foreach (list[i]) begin
+          nv_tb_cqe_t c;
+          int count = 0;
+          while (count < list[i].size() && read_slot(list[i], c)) begin
+            handle_completion(list[i].engine, c);
+            count++;
+          end
+          if (count != 0) begin
+            if (hosts[list[i].engine].cqs.exists(list[i].cq))
+              hosts[list[i].engine].cqs[list[i].cq].consumer = list[i].consumer;
+            cq_doorbell(list[i], list[i].consumer);
+          end
+        end
+        @(tick);
+      end
+    endtask
+
+    // Stops the host's own pollers and starts the tap and this class's poller
+    task start_checks();
+      // The host pollers start at the first tick of the test
+      @(tick);
+      hosts[0].poll_enable = 0;
+      hosts[1].poll_enable = 0;
+      repeat (2) @(tick);
+      snooped.delete();
+      snoop_on = 1;
+      fork
+        run_pollers();
+      join_none
+    endtask
+
+    // POSTING
+    // Every post carries a random 64-bit wr_id. A post waits until the
+    // entries outstanding on its CQ leave room for its completion, as
+    // software sizes its rings.
+    function longint unsigned random_wr_id();
+      return {32'($urandom), 32'($urandom)};
+    endfunction
+
+    task wait_cq_room(input int e, input int cq, input int count = 1);
+      nv_tb_cq_ring r = ring(e, cq);
+      if (r.held) return;
+      while (r.posted - r.completed + count > r.size()) @(tick);
+    endtask
+
+    task post_one(input int e, input int qpn, input bit recv, input longint unsigned length);
+      nv_tb_qp qp = model.find(e, qpn);
+      int cq = recv ? qp.rcq : qp.scq;
+      longint unsigned addr = get_store(e).alloc(length, 128, $urandom % 128);
+      nv_tb_cq_ring r = ring(e, cq);
+      wait_cq_room(e, cq);
+      r.posted++;
+      if (recv) hosts[e].post_recv(qpn, random_wr_id(), addr, length);
+      else hosts[e].post_send(qpn, random_wr_id(), addr, length);
+    endtask
+
+    // Entries first, one doorbell after them
+    task post_batch(input int e, input int qpn, input bit recv, input longint unsigned lengths[$]);
+      nv_tb_host host = hosts[e];
+      nv_tb_qp qp = model.find(e, qpn);
+      nv_tb_cq_ring r = ring(e, recv ? qp.rcq : qp.scq);
+      int ring_log = recv ? host.rings[qpn].rq_log : host.rings[qpn].sq_log;
+      wait_cq_room(e, r.cq, lengths.size());
+      host.lock();
+      foreach (lengths[i]) begin
+        longint unsigned addr = get_store(e).alloc(lengths[i], 128, $urandom % 128);
+        longint unsigned wr_id = random_wr_id();
+        while ((recv ? host.rings[qpn].rq_outstanding : host.rings[qpn].sq_outstanding) >= (1 << ring_log)) @(tick);
+        r.posted++;
+        if (recv) begin
+          longint unsigned slot = host.rings[qpn].rq_producer & ((1 << ring_log) - 1);
+          host.write_entry(host.rings[qpn].rq_base + slot * WQE_BYTES, wr_id, addr, lengths[i]);
+          void'(model.post_recv(e, qpn, wr_id, addr, lengths[i]));
+          host.rings[qpn].rq_producer = (host.rings[qpn].rq_producer + 1) & 16'hFFFF;
+          host.rings[qpn].rq_outstanding++;
+        end else begin
+          host.write_send_entry(qpn, wr_id, addr, lengths[i]);
+        end
+      end
+      if (recv) host.reg_write(REG_RQ_DOORBELL, {4'd0, 12'(qpn), 16'(host.rings[qpn].rq_producer)});
+      else host.reg_write(REG_SQ_DOORBELL, {4'd0, 12'(qpn), 16'(host.rings[qpn].sq_producer)});
+      host.unlock();
+    endtask
+
+    // One message: the receive entry first, then the send
+    task send_message(input int src, input int qpn_src, input int qpn_dst, input longint unsigned length,
+                 input longint unsigned spare);
+      post_one(1 - src, qpn_dst, 1, length + spare);
+      post_one(src, qpn_src, 0, length);
+    endtask
+
+    // END CHECKS OF THE RINGS
+    // Completions written match CQ_STAT's producer and what software polled,
+    // and every failed entry came back.
+    task check_rings(input string what);
+      foreach (cq_rings[key]) begin
+        nv_tb_cq_ring r = cq_rings[key];
+        bit overrun;
+        int unsigned producer;
+        hosts[r.engine].cq_stat(r.cq, overrun, producer);
+        if (producer != (r.written & 16'hFFFF) || (!r.held && r.consumer != (r.written & 16'hFFFF)))
+          tb_error($sformatf("%s: engine %0d CQ %0d: CQ_STAT producer %0d, %0d completions written, %0d polled", what,
+                             r.engine, r.cq, producer, r.written, r.consumer));
+        if (r.failed.size() != 0)
+          tb_error($sformatf("%s: engine %0d CQ %0d has %0d failed entries never written again", what, r.engine, r.cq,
+                             r.failed.size()));
+      end
+    endtask
+
+    function string histogram_line();
+      string line = "";
+      foreach (beat_histogram[n]) line = {line, $sformatf(" %0d:%0d", n, beat_histogram[n])};
+      return line == "" ? " none" : line;
+    endfunction
+
+    function string ring_line();
+      string line = "";
+      foreach (cq_rings[key])
+        line = {line, $sformatf(" %s CQ %0d (%0d entries) %0d written, %0d passes, %0d repeated;",
+                                cq_rings[key].engine == 0 ? "A" : "B", cq_rings[key].cq, cq_rings[key].size(),
+                                cq_rings[key].written, cq_rings[key].written >> cq_rings[key].log_size,
+                                cq_rings[key].repeats)};
+      return line;
+    endfunction
+
+    // WRAP ON SMALL RINGS
+    // Rings of 2 to 32 entries, one of them in the upper half of a line, each
+    // shared by the send and receive queues of several QPs. Messages of 0 to
+    // 3 MTUs in both directions wrap every ring many times.
+    task test_cq_ring_wrap();
+      int qa[$] = '{10, 11, 12, 13, 14, 15};
+      int qb[$] = '{20, 21, 22, 23, 24, 25};
+      int scq_a[$] = '{1, 1, 2, 3, 3, 3};
+      int rcq_a[$] = '{1, 1, 3, 2, 3, 1};
+      int scq_b[$] = '{4, 4, 1, 1, 5, 5};
+      int rcq_b[$] = '{4, 1, 1, 5, 5, 1};
+      int messages = 400;
+      void'($value$plusargs("CQ_MESSAGES=%d", messages));
+      start_checks();
+      cq_create(0, 1, 1, 64);
+      cq_create(0, 2, 2, 128);
+      cq_create(0, 3, 3, 256);
+      cq_create(1, 1, 2, 0);
+      cq_create(1, 4, 1, 0);
+      cq_create(1, 5, 5, 1024);
+      foreach (qa[i]) begin
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        host_qp_open(1, qb[i], qa[i], 10, 2, 2, psn_ba, psn_ab, scq_b[i], rcq_b[i]);
+        host_qp_open(0, qa[i], qb[i], 10, 2, 2, psn_ab, psn_ba, scq_a[i], rcq_a[i]);
+      end
+      for (int m = 0; m < messages; m++) begin
+        int i = $urandom % qa.size();
+        int src = $urandom % 2;
+        int kind = $urandom % 4;
+        longint unsigned length = kind == 0 ? 0 : kind == 3 ? rand_range(1025, 3072) : rand_range(1, 1024);
+        send_message(src, src == 0 ? qa[i] : qb[i], src == 0 ? qb[i] : qa[i], length, rand_range(0, 64));
+      end
+      wait_idle("cq_ring_wrap");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_ring_wrap");
+      $display("figure: cq_ring_wrap %0d messages, %0d completions polled;%s completion write beats by entries:%s",
+               messages, cpl_count, ring_line(), histogram_line());
+      foreach (cq_rings[key])
+        if (cq_rings[key].written >> cq_rings[key].log_size < 3)
+          tb_error($sformatf("cq_ring_wrap: engine %0d CQ %0d went round only %0d times", cq_rings[key].engine,
+                             cq_rings[key].cq, cq_rings[key].written >> cq_rings[key].log_size));
+    endtask
+
+    // OVERRUN
+    // A ring of 8 entries that software stops reading. Exactly the first 8
+    // completions are written, each queue's dropped entries are the tail of
+    // what it completed, and HI_CQ_OVERRUN counts the rest. Returning 4 slots
+    // lets exactly 4 more in on the second pass, returning all lets traffic
+    // flow again with the flag still set, and CQ_CMD clears it.
+    task overrun_round(input int qa[$], input int qb[$], input int per_queue, input bit held);
+      longint unsigned lengths[$];
+      foreach (qa[i]) begin
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(rand_range(0, 2000));
+        post_batch(0, qa[i], 1, lengths);
+        post_batch(1, qb[i], 1, lengths);
+      end
+      settle();
+      foreach (qa[i]) begin
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(rand_range(0, 2000));
+        post_batch(0, qa[i], 0, lengths);
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(rand_range(0, 2000));
+        post_batch(1, qb[i], 0, lengths);
+      end
+    endtask
+
+    // Waits until the counter and the producer index stop at their values
+    task wait_overrun(input int unsigned overruns, input int unsigned producer, input string what);
+      int unsigned seen;
+      bit flag;
+      int unsigned index;
+      for (int i = 0; i < 400; i++) begin
+        counter(0, "HI_CQ_OVERRUN", seen);
+        hosts[0].cq_stat(6, flag, index);
+        if (seen >= overruns && index >= producer) break;
+        repeat (250) @(tick);
+      end
+      repeat (3000) @(tick);
+      drain_snooped();
+      counter(0, "HI_CQ_OVERRUN", seen);
+      hosts[0].cq_stat(6, flag, index);
+      $display("figure: cq_overrun_lines %s: HI_CQ_OVERRUN %0d, CQ_STAT overrun %0d producer %0d, %0d completions written",
+               what, seen, flag, index, ring(0, 6).written);
+      if (seen != overruns || !flag || index != producer || ring(0, 6).written != producer)
+        tb_error($sformatf("cq_overrun_lines %s: HI_CQ_OVERRUN %0d, overrun %0d, producer %0d, %0d written; expected %0d, 1, %0d, %0d",
+                           what, seen, flag, index, ring(0, 6).written, overruns, producer, producer));
+    endtask
+
+    // Software reads the slots the engine wrote, then the model drops the
+    // entries that were not written, which must be the tails of their queues
+    task take_written(input int count, input int qa[$], input int dropped, input string what);
+      nv_tb_cq_ring r = ring(0, 6);
+      int left = 0;
+      for (int i = 0; i < count; i++) begin
+        nv_tb_cqe_t c;
+        if (!read_slot(r, c)) begin
+          tb_error($sformatf("cq_overrun_lines %s: slot %0d has not the phase of completion %0d", what,
+                             r.consumer & (r.size() - 1), r.consumer));
+          break;
+        end
+        handle_completion(0, c);
+      end
+      begin
+        nv_tb_cqe_t c;
+        if (read_slot(r, c)) begin
+          tb_error($sformatf("cq_overrun_lines %s: slot %0d holds a completion beyond the %0d written", what,
+                             c.slot & (r.size() - 1), count));
+          r.consumer = (r.consumer - 1) & 16'hFFFF;
+        end
+      end
+      foreach (qa[i]) begin
+        nv_tb_qp qp = model.find(0, qa[i]);
+        left += qp.sq_pending.size() + qp.rq_pending.size();
+        while (qp.sq_pending.size() != 0) begin
+          void'(qp.sq_pending.pop_front());
+          hosts[0].rings[qa[i]].sq_outstanding--;
+          r.completed++;
+        end
+        while (qp.rq_pending.size() != 0) begin
+          void'(qp.rq_pending.pop_front());
+          hosts[0].rings[qa[i]].rq_outstanding--;
+          r.completed++;
+        end
+      end
+      if (left != dropped)
+        tb_error($sformatf("cq_overrun_lines %s: %0d entries of A were not written, HI_CQ_OVERRUN says %0d", what,
+                           left, dropped));
+    endtask
+
+    task test_cq_overrun_lines();
+      int qa[$] = '{30, 31, 32};
+      int qb[$] = '{40, 41, 42};
+      int again = 30;               // messages after the return, one completion each on A
+      nv_tb_cq_ring r;
+      bit flag;
+      int unsigned producer;
+      int unsigned seen;
+      start_checks();
+      cq_create(1, 0, 10);
+      cq_create(0, 6, 3, 256, 1);
+      r = ring(0, 6);
+      foreach (qa[i]) begin
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        host_qp_open(1, qb[i], qa[i], 11, 4, 4, psn_ba, psn_ab, 0, 0);
+        host_qp_open(0, qa[i], qb[i], 11, 4, 4, psn_ab, psn_ba, 6, 6);
+      end
+
+      // First pass: 18 completions for 8 slots
+      overrun_round(qa, qb, 3, 1);
+      wait_overrun(10, 8, "ring held");
+      take_written(8, qa, 10, "ring held");
+
+      // Four slots returned: 12 completions, 4 written with phase 0
+      cq_doorbell(r, 4);
+      overrun_round(qa, qb, 2, 1);
+      wait_overrun(18, 12, "4 slots returned");
+      take_written(4, qa, 8, "4 slots returned");
+
+      // Every slot returned: the ring works again, the flag stays
+      r.posted = 0;
+      r.completed = 0;
+      cq_doorbell(r, 12);
+      r.held = 0;
+      for (int m = 0; m < again; m++) begin
+        int i = $urandom % qa.size();
+        int src = $urandom % 2;
+        send_message(src, src == 0 ? qa[i] : qb[i], src == 0 ? qb[i] : qa[i], rand_range(0, 3000), 0);
+      end
+      wait_idle("cq_overrun_lines");
+      repeat (500) @(tick);
+      drain_snooped();
+      counter(0, "HI_CQ_OVERRUN", seen);
+      hosts[0].cq_stat(6, flag, producer);
+      if (seen != 18 || !flag || producer != (r.written & 16'hFFFF) || r.written != 12 + again)
+        tb_error($sformatf("cq_overrun_lines after return: HI_CQ_OVERRUN %0d, overrun %0d, producer %0d, %0d written; expected 18, 1, %0d, %0d",
+                           seen, flag, producer, r.written, r.written & 16'hFFFF, 12 + again));
+
+      // CQ_CMD clears the flag and the indices, phase 1 from slot 0
+      r.held = 1;
+      get_store(0).fill(r.base, r.size() * CQE_BYTES, 8'h00);
+      r.clear();
+      cq_command(r);
+      hosts[0].cq_stat(6, flag, producer);
+      if (flag || producer != 0)
+        tb_error($sformatf("cq_overrun_lines: after CQ_CMD overrun %0d producer %0d, expected 0 and 0", flag, producer));
+      r.held = 0;
+      for (int m = 0; m < 12; m++) send_message(m % 2, m % 2 == 0 ? qa[m % 3] : qb[m % 3], m % 2 == 0 ? qb[m % 3] : qa[m % 3],
+                                           rand_range(0, 3000), 0);
+      wait_idle("cq_overrun_lines after CQ_CMD");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_overrun_lines");
+      counter(0, "HI_CQ_OVERRUN", seen);
+      if (seen != 18) tb_error($sformatf("cq_overrun_lines: HI_CQ_OVERRUN %0d at the end, expected 18", seen));
+      injected[0][counter_index("HI_CQ_OVERRUN")] = 18;
+      $display("figure: cq_overrun_lines %0d completions polled;%s", cpl_count, ring_line());
+    endtask
+
+    // FAILED COMPLETION WRITE
+    // Four QPs of A share a ring of 64 entries, and the first completion write
+    // to its second line answers SLVERR. Every entry of that beat is written
+    // once more with DMA_ERROR, each QP with such an entry drains and ends in
+    // error with DMA_ERROR, and the others are unaffected. Two receive
+    // entries a QP of A have no message, so a drain has entries to flush and
+    // the other QPs are reset at the end.
+    task test_cq_write_beat();
+      int qa[$] = '{50, 51, 52, 53};
+      int qb[$] = '{60, 61, 62, 63};
+      int per_queue = 4;
+      nv_tb_error_range range;
+      nv_tb_cq_ring r;
+      longint unsigned lengths[$];
+      void'($value$plusargs("CQ_PER_QUEUE=%d", per_queue));
+      axi_error_expected[0] = 1;
+      check_packet_count = 0;
+      start_checks();
+      cq_create(1, 0, 10);
+      cq_create(0, 3, 6);
+      r = ring(0, 3);
+      foreach (qa[i]) begin
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        host_qp_open(1, qb[i], qa[i], 10, 4, 4, psn_ba, psn_ab, 0, 0);
+        host_qp_open(0, qa[i], qb[i], 10, 4, 4, psn_ab, psn_ba, 3, 3);
+      end
+      get_store(0).add_error_range(r.base + LINE_BYTES, r.base + 2 * LINE_BYTES, 1, CPL_WRITE_ID, 1);
+      range = get_store(0).err_ranges[$];
+
+      // Receives on both sides, then every send at once: completions crowd
+      foreach (qa[i]) begin
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(rand_range(0, 1024));
+        post_batch(1, qb[i], 1, lengths);
+        lengths.push_back(rand_range(0, 1024));
+        lengths.push_back(rand_range(0, 1024));
+        post_batch(0, qa[i], 1, lengths);
+      end
+      settle();
+      foreach (qa[i]) begin
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(m % 2 == 0 ? 0 : rand_range(1, 1024));
+        post_batch(0, qa[i], 0, lengths);
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(rand_range(0, 1024));
+        post_batch(1, qb[i], 0, lengths);
+      end
+
+      // The failed QPs end in error, their peers are reset, the rest finish
+      while (range.hits == 0 && cycle < 200000) @(tick);
+      repeat (200) @(tick);
+      if (range.hits == 0) tb_error("cq_write_beat: no completion write reached the second line of the ring");
+      foreach (qa[i]) begin
+        if (taken.exists(qa[i])) begin
+          wait_qp_state(0, qa[i], QP_STATE_ERROR);
+          host_qp_reset(1, qb[i]);
+        end else begin
+          while (model.pending_qp(0, qa[i]) > 2 || model.pending_qp(1, qb[i]) != 0) @(tick);
+          host_qp_reset(0, qa[i]);
+        end
+      end
+      wait_idle("cq_write_beat");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_write_beat");
+      foreach (qa[i]) begin
+        if (taken.exists(qa[i])) begin
+          nv_tb_taken_qp t = taken[qa[i]];
+          expect_qp_state(0, qa[i], QP_STATE_ERROR, ST_DMA_ERROR);
+          wait_qp_state(1, qb[i], QP_STATE_RESET);
+          if (t.failed_sends == 0 && t.count[0][ST_FLUSHED] != 0 && t.dma_errors[0] != 1)
+            tb_error($sformatf("cq_write_beat: QP %0d flushed its send queue with %0d DMA_ERROR send completions, expected 1",
+                               qa[i], t.dma_errors[0]));
+          $display("figure: cq_write_beat QP %0d: %0d failed entries; sends %0d OK %0d DMA_ERROR %0d FLUSHED; receives %0d OK %0d DMA_ERROR %0d FLUSHED",
+                   qa[i], t.failed_key.size(), t.count[0][ST_OK], t.count[0][ST_DMA_ERROR], t.count[0][ST_FLUSHED],
+                   t.count[1][ST_OK], t.count[1][ST_DMA_ERROR], t.count[1][ST_FLUSHED]);
+        end else begin
+          wait_qp_state(0, qa[i], QP_STATE_RESET);
+        end
+      end
+      foreach (failures[i])
+        $display("figure: cq_write_beat failed entry: slot %0d QPN %0d %s index %0d, %0d entries in its beat, %s",
+                 failures[i].slot, failures[i].entry.qpn, failures[i].entry.recv ? "recv" : "send",
+                 failures[i].entry.index, failures[i].beat_entries,
+                 failures[i].rewritten ? "written again" : "never written again");
+      if (failures.size() == 0) tb_error("cq_write_beat: the failed burst carried no completion entry");
+      $display("figure: cq_write_beat %0d completion writes answered SLVERR, %0d entries in them; completion write beats by entries:%s",
+               range.hits, failures.size(), histogram_line());
+    endtask
+
+    // DEEP QUEUES
+    // More entries posted than the 16-entry caches hold, so wr_ids must
+    // survive cache refills: 56 sends from A (one in eight over 16 MB, which
+    // complete LENGTH_ERROR unsent) and 40 from B. Then A posts 40 receives
+    // and 20 sends that B has no receive entry for, and a reset flushes them
+    // all, most of them never fetched.
+    task test_cq_wr_id_deep();
+      int qa = 70;
+      int qb = 80;
+      logic [23:0] psn_ab = $urandom;
+      logic [23:0] psn_ba = $urandom;
+      longint unsigned sends[$];
+      longint unsigned receives[$];
+      longint unsigned batch[$];
+      nv_tb_qp qp;
+      check_packet_count = 0;
+      start_checks();
+      cq_create(0, 1, 7);
+      cq_create(1, 1, 7);
+      host_qp_open(1, qb, qa, 11, 6, 6, psn_ba, psn_ab, 1, 1);
+      host_qp_open(0, qa, qb, 11, 6, 6, psn_ab, psn_ba, 1, 1);
+
+      // Both directions, receives first
+      for (int m = 0; m < 56; m++) begin
+        int kind = $urandom % 8;
+        sends.push_back(kind == 0 ? MAX_MSG_BYTES + 1 + $urandom % 4096 : kind < 3 ? 0 : rand_range(1, 3000));
+        if (kind != 0) receives.push_back(sends[$] + rand_range(0, 100));
+      end
+      post_batch(1, qb, 1, receives);
+      receives.delete();
+      for (int m = 0; m < 40; m++) receives.push_back(rand_range(0, 3000));
+      post_batch(0, qa, 1, receives);
+      settle();
+      for (int b = 0; b < 7; b++) begin
+        batch.delete();
+        for (int m = 0; m < 8; m++) batch.push_back(sends[8 * b + m]);
+        post_batch(0, qa, 0, batch);
+      end
+      for (int b = 0; b < 5; b++) begin
+        batch.delete();
+        for (int m = 0; m < 8; m++) batch.push_back(receives[8 * b + m] > 0 ? receives[8 * b + m] - $urandom % 2 : 0);
+        post_batch(1, qb, 0, batch);
+      end
+      wait_idle("cq_wr_id_deep traffic");
+
+      // Entries the reset flushes
+      receives.delete();
+      for (int m = 0; m < 40; m++) receives.push_back(rand_range(0, 3000));
+      post_batch(0, qa, 1, receives);
+      sends.delete();
+      for (int m = 0; m < 20; m++) sends.push_back(rand_range(0, 3000));
+      post_batch(0, qa, 0, sends);
+      repeat (300) @(tick);
+      host_qp_reset(0, qa);
+      wait_idle("cq_wr_id_deep reset");
+      wait_qp_state(0, qa, QP_STATE_RESET);
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_wr_id_deep");
+      qp = model.find(0, qa);
+      $display("figure: cq_wr_id_deep QP %0d of A: %0d OK, %0d LENGTH_ERROR, %0d FLUSHED; %0d completions polled;%s completion write beats by entries:%s",
+               qa, qp.status_count[ST_OK], qp.status_count[ST_LENGTH_ERROR], qp.status_count[ST_FLUSHED], cpl_count,
+               ring_line(), histogram_line());
+      if (qp.status_count[ST_FLUSHED] < 40)
+        tb_error($sformatf("cq_wr_id_deep: %0d FLUSHED completions, the 40 receive entries alone take 40",
+                           qp.status_count[ST_FLUSHED]));
+    endtask
+
+    // RATE OF SMALL MESSAGES
+    // 64 QP pairs with zero-length and single-packet messages both ways,
+    // rings of 256 entries, four rounds of four messages a QP and direction.
+    // Memory latency and backpressure come from the plusargs.
+    task test_cq_rate();
+      int qpn_a[$];
+      int qpn_b[$];
+      int used_a[int];
+      int used_b[int];
+      int mtu[$];
+      int qps = 64;
+      int rounds = 4;
+      int per_round = 4;
+      longint unsigned posted;
+      real rate;
+      real middle;
+      void'($value$plusargs("CQ_QPS=%d", qps));
+      void'($value$plusargs("CQ_ROUNDS=%d", rounds));
+      start_checks();
+      for (int cq = 0; cq < 4; cq++) begin
+        cq_create(0, cq, 8);
+        cq_create(1, cq, 8);
+      end
+      for (int i = 0; i < qps; i++) begin
+        int a;
+        int b;
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        do a = $urandom % 256; while (used_a.exists(a));
+        do b = $urandom % 256; while (used_b.exists(b));
+        used_a[a] = 1;
+        used_b[b] = 1;
+        qpn_a.push_back(a);
+        qpn_b.push_back(b);
+        mtu.push_back(rand_range(8, 12));
+        host_qp_open(1, b, a, mtu[i], 5, 5, psn_ba, psn_ab, $urandom % 4, $urandom % 4);
+        host_qp_open(0, a, b, mtu[i], 5, 5, psn_ab, psn_ba, $urandom % 4, $urandom % 4);
+      end
+      for (int round = 0; round < rounds; round++) begin
+        longint unsigned ab[int][$];
+        longint unsigned ba[int][$];
+        for (int i = 0; i < qps; i++)
+          for (int m = 0; m < per_round; m++) begin
+            ab[i].push_back($urandom % 2 ? 0 : rand_range(1, 1 << mtu[i]));
+            ba[i].push_back($urandom % 2 ? 0 : rand_range(1, 1 << mtu[i]));
+          end
+        for (int i = 0; i < qps; i++) begin
+          longint unsigned spare_ab[$];
+          longint unsigned spare_ba[$];
+          for (int m = 0; m < per_round; m++) begin
+            spare_ab.push_back(ab[i][m] + rand_range(0, 64));
+            spare_ba.push_back(ba[i][m] + rand_range(0, 64));
+          end
+          post_batch(1, qpn_b[i], 1, spare_ab);
+          post_batch(0, qpn_a[i], 1, spare_ba);
+        end
+        if (round == 0) settle();
+        for (int i = 0; i < qps; i++) begin
+          post_batch(0, qpn_a[i], 0, ab[i]);
+          post_batch(1, qpn_b[i], 0, ba[i]);
+        end
+        posted += 4 * qps * per_round;
+      end
+      wait_idle("cq_rate");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_rate");
+      rate = cpl_last_cycle > cpl_first_cycle ? real'(cpl_count - 1) / real'(cpl_last_cycle - cpl_first_cycle) : 0.0;
+      if (cpl_cycles.size() >= 10) begin
+        int lo = cpl_cycles.size() / 10;
+        int hi = cpl_cycles.size() * 9 / 10;
+        if (cpl_cycles[hi] > cpl_cycles[lo]) middle = real'(hi - lo) / real'(cpl_cycles[hi] - cpl_cycles[lo]);
+      end
+      $display("figure: cq_rate %0d QP pairs, %0d completions of %0d posted entries polled over %0d cycles: %0.3f completions a cycle for both engines, %0.3f between the 10%% and 90%% marks; AXI ready %0d%% valid %0d%%, read latency %0d to %0d, write latency %0d to %0d;%s completion write beats by entries:%s",
+               qps, cpl_count, posted, cpl_last_cycle - cpl_first_cycle, rate, middle, get_store(0).ready_pct,
+               get_store(0).valid_pct, get_store(0).rd_lat_min, get_store(0).rd_lat_max, get_store(0).wr_lat_min,
+               get_store(0).wr_lat_max, ring_line(), histogram_line());
+      if (cpl_count != posted)
+        tb_error($sformatf("cq_rate: %0d completions polled for %0d posted entries", cpl_count, posted));
+    endtask
+
+    virtual task run_test();
+      case (test_name)
+        "cq_ring_wrap":    test_cq_ring_wrap();
+        "cq_overrun_lines": test_cq_overrun_lines();
+        "cq_write_beat":   test_cq_write_beat();
+        "cq_wr_id_deep":   test_cq_wr_id_deep();
+        "cq_rate":         test_cq_rate();
+        default:           super.run_test();
+      endcase
+    endtask
+  endclass
+
+endpackage
+
+// Taps the write channels of one host memory for the completion tests
+module nv_tb_cq_tap
+  import nv_tb_pkg::*;
+  import nv_tb_completions_pkg::*;
+#(
+  parameter int ENGINE = 0
+) (
+  input logic          clk,
+  input logic          rst_n,
+  input logic          awvalid,
+  input logic          awready,
+  input logic [5:0]    awid,
+  input logic [63:0]   awaddr,
+  input logic [7:0]    awlen,
+  input logic          wvalid,
+  input logic          wready,
+  input logic [1023:0] wdata,
+  input logic [127:0]  wstrb,
+  input logic          bvalid,
+  input logic          bready,
+  input logic [5:0]    bid,
+  input logic [1:0]    bresp
+);
+
+  typedef struct {
+    int              id;
+    longint unsigned addr;
+    int              beats;
+    logic [1023:0]   data[$];
+    logic [127:0]    strb[$];
+  } burst_t;
+
+  burst_t addresses[$];         // address taken, data not complete, in AW order
+  logic [1023:0] data_q[$];     // data beats ahead of their address
+  logic [127:0] strb_q[$];
+  burst_t waiting[int][$];      // complete, waiting for the response, by ID
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      addresses.delete();
+      data_q.delete();
+      strb_q.delete();
+      waiting.delete();
+    end else if (snoop_on) begin
+      if (awvalid && awready) begin
+        burst_t b;
+        b.id = awid;
+        b.addr = {awaddr[63:7], 7'd0};
+        b.beats = awlen + 1;
+        addresses.push_back(b);
+      end
+      if (wvalid && wready) begin
+        data_q.push_back(wdata);
+        strb_q.push_back(wstrb);
+      end
+
+      // Write data follows the address order
+      while (addresses.size() != 0 && data_q.size() != 0) begin
+        addresses[0].data.push_back(data_q.pop_front());
+        addresses[0].strb.push_back(strb_q.pop_front());
+        if (addresses[0].data.size() == addresses[0].beats) begin
+          automatic burst_t b = addresses.pop_front();
+          waiting[b.id].push_back(b);
+        end
+      end
+
+      if (bvalid && bready && waiting.exists(bid) && waiting[bid].size() != 0) begin
+        automatic burst_t b = waiting[bid].pop_front();
+        foreach (b.data[i]) begin
+          nv_tb_write_beat_t w;
+          w.engine = ENGINE;
+          w.id = b.id;
+          w.addr = b.addr + i * LINE_BYTES;
+          w.data = b.data[i];
+          w.strb = b.strb[i];
+          w.error = bresp != 2'b00;
+          snooped.push_back(w);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind nv_tb_axi_mem nv_tb_cq_tap #(
+  .ENGINE (ENGINE)
+) u_cq_tap (
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .awvalid (awvalid),
+  .awready (awready),
+  .awid    (awid),
+  .awaddr  (awaddr),
+  .awlen   (awlen),
+  .wvalid  (wvalid),
+  .wready  (wready),
+  .wdata   (wdata),
+  .wstrb   (wstrb),
+  .bvalid  (bvalid),
+  .bready  (bready),
+  .bid     (bid),
+  .bresp   (bresp)
+);

@@ -197,9 +197,9 @@ returns slots by writing its consumer index to ``CQ_DOORBELL``. When the ring
 is full (producer − consumer = 2^*n*) a new completion is dropped, the CQ's
 overrun flag is set and ``HI_CQ_OVERRUN`` counts it.
 
-The engine reads a work entry after its doorbell and reads its wr_id again
-when it writes the completion, so software must not change an entry until its
-completion has been polled.
+The engine reads a work entry after its doorbell and keeps its wr_id and
+length. A drain reads the wr_id again for the entries it completes, so
+software must not change an entry until its completion has been polled.
 
 AXI4 master
 -----------
@@ -235,11 +235,11 @@ AXI4 master
    * - read 0x30
      - work-entry fetch
    * - read 0x31
-     - wr_id read-back for completions
+     - wr_id read-back for completions written by a drain
    * - write 0x00
      - receive payload writes
    * - write 0x30
-     - completion writes
+     - completion writes, up to four entries of consecutive slots a beat
 
 Register port
 -------------

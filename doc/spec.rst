@@ -487,8 +487,42 @@ slots (16 a queue): SQ entries go to the SQ cache (``sq_fill``) and give a
 SEND_WQE event each, RQ entries go to the RQ cache (``rq_fill``).
 
 Completions: CR_SEND_DONE completes SQ entries from the QP's send consumer
-up to ``upto_idx``, each with a wr_id read from its work entry and its
-status, freeing their cache slots. ``rcq_req`` completes one RQ entry.
+up to ``upto_idx``, each with its status, freeing their cache slots.
+``rcq_req`` completes one RQ entry.
+
+The fetch keeps each entry's wr_id, and a send entry's posted length, in a
+store of one word per cache slot (QP, queue, slot = index mod 16), so a
+completion reads no host memory. A slot is refilled only after the range
+that freed it was expanded into jobs: the fetch holds an entry while a range
+of its queue waits in the job expander. A drain also completes entries that
+were posted but never fetched, so drain completions read wr_id and the send
+length back from the work entry (AXI ID 0x31). A failed read leaves wr_id
+and the length at zero and the status as the drain gave it.
+
+.. list-table:: wr_id store
+   :header-rows: 1
+
+   * - RAM
+     - Words
+     - Bits at 4,096 QPs
+     - Bits at 256 QPs
+   * - wr_id, both queues
+     - ``num_qp`` × 32, 64 bits
+     - 8,388,608
+     - 524,288
+   * - SQ posted length
+     - ``num_qp`` × 8, two 32-bit lengths
+     - 2,097,152
+     - 131,072
+
+The completion writer tracks up to 512 jobs from admission to the write
+response, enough for one job a cycle at 320 cycles of write latency. Jobs
+of consecutive slots of one 128-byte CQ line share one write beat, one
+entry a 32-byte strobe group. A beat is offered when the next job cannot
+join it, when its last lane is filled, or after 15 cycles without a next
+job. Payload and completion writes share the write channel, so with one
+payload beat and a quarter of a completion beat a message, single-beat
+messages are bound to 0.8 a cycle.
 
 Drain, on qp_reset, CR_FATAL, a DMA_ERROR receive completion, a payload read
 error (``dma_err``), or an error response to a work-entry read, a wr_id read
@@ -505,8 +539,8 @@ or a completion write for the QP:
 5. Write the send completions in order: the error status for the oldest
    uncompleted send entry (for an error), FLUSHED for every other posted send
    entry. When a send completion of the QP already carries DMA_ERROR (its
-   wr_id read or its entry write failed), that entry is the error one and
-   the oldest uncompleted entry gets FLUSHED instead.
+   entry write failed), that entry is the error one and the oldest
+   uncompleted entry gets FLUSHED instead.
 6. QP state to error, or reset after qp_reset.
 
 One drain runs at a time. A second waits.
@@ -526,7 +560,11 @@ A completion entry whose write gets an error response is written once more,
 to the same slot and with DMA_ERROR, because software polls the slots in
 order and would otherwise wait on that slot for ever. New jobs wait until the
 rewrite is in the completion writer, and the drain counts the entry done when
-the rewrite is. A rewrite that fails as well leaves the slot unwritten.
+the rewrite is. A rewrite that fails as well leaves the slot unwritten. A
+failed write counts once in ``HI_AXI_ERROR``. Only the first entry of each
+QP in a failed write, and no drain entry, is written again with DMA_ERROR.
+The others are written again with their own status, so a QP never gets a
+second error completion from the completion writer.
 
 AXI arbitration: read addresses of the generator and the host interface
 round robin, write bursts of placement and the host interface round robin

@@ -36,7 +36,7 @@ module nv_host_cmpl
     output logic err_valid,
     input  logic err_ready,
     output qpn_t err_qpn,
-    output logic err_send,  // the entry is a send, written with DMA_ERROR now or by its rewrite
+    output logic err_send,  // the entry is a send, written with DMA_ERROR by its rewrite
 
     // AXI
     output logic cpl_ar_valid,
@@ -62,7 +62,7 @@ module nv_host_cmpl
 
   localparam int unsigned NUM_CQ = CFG.num_cq;
   localparam int unsigned CQ_AW = (NUM_CQ > 1) ? $clog2(NUM_CQ) : 1;
-  localparam int unsigned TRK_DEPTH = 128;  // jobs between admission and done
+  localparam int unsigned TRK_DEPTH = 512;  // jobs between admission and done
   localparam int unsigned TRK_AW = $clog2(TRK_DEPTH);
   localparam int unsigned TRK_PW = TRK_AW + 1;  // tracker pointer with wrap bit
   localparam int unsigned RING_LOG_W = 4;
@@ -79,6 +79,7 @@ module nv_host_cmpl
   localparam int unsigned WQE_BITS = 512;
   localparam int unsigned WRID_W = 64;
   localparam int unsigned WQE_LEN_BIT = 128;  // bytes 16 to 19 of the work entry
+  localparam int unsigned GATHER_WAIT = 15;  // idle cycles an open beat waits for its next entry
 
   typedef logic [TRK_PW-1:0] trk_ptr_t;
 
@@ -111,7 +112,7 @@ module nv_host_cmpl
     logic                   is_recv;
     nv_status_e             status;
     len_t                   bytes;
-    logic                   bytes_from_wqe;
+    logic [WRID_W-1:0]      wr_id;
   } trk_cqe_t;
 
   // Per job fields the done stage needs, and the slot for a rewrite
@@ -402,15 +403,17 @@ module nv_host_cmpl
     s2_cqe.is_recv        = s2_job.is_recv;
     s2_cqe.status         = s2_job.status;
     s2_cqe.bytes          = s2_job.bytes;
-    s2_cqe.bytes_from_wqe = s2_job.bytes_from_wqe;
+    s2_cqe.wr_id          = s2_job.wr_id;
   end
 
   assign cnt_overrun = s2_valid && s2_drop;
 
   // TRACKER
   // Every job holds one entry from S2 until its done. Dropped entries are
-  // skipped by the read and write walkers.
+  // skipped by the read and write walkers, and entries with wr_id on chip by
+  // the read walker.
   logic                      dropped    [TRK_DEPTH];
+  logic                      no_read    [TRK_DEPTH];  // dropped, or wr_id already known
   logic     [WQE_ADDR_W-1:0] line_rdata;
   trk_cqe_t                  cqe_rdata;
   trk_job_t                  job_wdata;
@@ -420,6 +423,7 @@ module nv_host_cmpl
   trk_ptr_t                  head;
   logic                      ar_issue;
   logic                      aw_issue;
+  logic                      aw_read;  // the entry at aw_ptr takes a read result
   logic                      done_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -433,6 +437,7 @@ module nv_host_cmpl
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       dropped[tail[TRK_AW-1:0]] <= s2_drop;
+      no_read[tail[TRK_AW-1:0]] <= s2_drop || !s2_job.read_back;
     end
   end
 
@@ -483,17 +488,18 @@ module nv_host_cmpl
   );
 
   // WR_ID READ ADDRESS
+  // Only drain jobs read their work entry back.
   logic ar_pending;
-  logic ar_drop;
+  logic ar_skip;
   logic ar_free;
   logic ar_out_valid;
   trk_ptr_t rd_issued;  // reads accepted by the bus
   logic rd_half[TRK_DEPTH];  // work entry in the upper half of its line
 
   assign ar_pending = (ar_ptr != tail);
-  assign ar_drop    = dropped[ar_ptr[TRK_AW-1:0]];
+  assign ar_skip    = no_read[ar_ptr[TRK_AW-1:0]];
   assign ar_free    = !ar_out_valid || cpl_ar_ready;
-  assign ar_issue   = ar_pending && !ar_drop && ar_free;
+  assign ar_issue   = ar_pending && !ar_skip && ar_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,7 +507,7 @@ module nv_host_cmpl
       ar_out_valid <= 1'b0;
       rd_issued    <= '0;
     end else begin
-      if (ar_pending && (ar_drop || ar_free)) begin
+      if (ar_pending && (ar_skip || ar_free)) begin
         ar_ptr <= ar_ptr + 1'b1;
       end
       if (ar_free) begin
@@ -560,57 +566,139 @@ module nv_host_cmpl
       .we   (cpl_r_valid),
       .waddr(rd_returned[TRK_AW-1:0]),
       .wdata(r_result),
-      .re   (aw_issue),
+      .re   (aw_issue && aw_read),
       .raddr(rd_used[TRK_AW-1:0]),
       .rdata(result_rdata)
   );
 
-  // ENTRY WRITE
+  // ENTRY BUILD
   logic              aw_pending;
   logic              aw_drop;
   logic              result_ready;
   logic              build_valid;
+  logic              build_read;
+  logic [TRK_AW-1:0] build_ptr;
   logic              build_free;
   logic              build_load;
-  logic              out_free;
+  logic              build_err;
   cqe_t              build_cqe;
-  logic              aw_out_valid;
-  logic [LINE_W-1:0] aw_out_line;
-  logic              w_out_valid;
-  cqe_t              w_out_cqe;
-  logic [LANE_W-1:0] w_out_lane;
+  logic [LINE_W-1:0] build_line;
+  logic [LANE_W-1:0] build_lane;
 
   assign aw_pending   = (aw_ptr != tail);
   assign aw_drop      = dropped[aw_ptr[TRK_AW-1:0]];
+  assign aw_read      = !no_read[aw_ptr[TRK_AW-1:0]];
   assign result_ready = (rd_returned != rd_used);
-  assign out_free     = (!aw_out_valid || cpl_aw_ready) && (!w_out_valid || cpl_w_ready);
-  assign build_free   = !build_valid || out_free;
-  assign build_load   = build_valid && out_free;
-  assign aw_issue     = aw_pending && !aw_drop && result_ready && build_free;
+  assign build_free   = !build_valid || build_load;
+  assign aw_issue     = aw_pending && !aw_drop && (!aw_read || result_ready) && build_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_ptr       <= '0;
-      rd_used      <= '0;
-      build_valid  <= 1'b0;
-      aw_out_valid <= 1'b0;
-      w_out_valid  <= 1'b0;
+      aw_ptr      <= '0;
+      rd_used     <= '0;
+      build_valid <= 1'b0;
     end else begin
       if (aw_issue || (aw_pending && aw_drop)) begin
         aw_ptr <= aw_ptr + 1'b1;
       end
-      if (aw_issue) begin
+      if (aw_issue && aw_read) begin
         rd_used <= rd_used + 1'b1;
       end
       if (build_free) begin
         build_valid <= aw_issue;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_issue) begin
+      build_read <= aw_read;
+      build_ptr  <= aw_ptr[TRK_AW-1:0];
+    end
+  end
+
+  // A failed read leaves wr_id and a send's length at zero. The drain entry keeps its status,
+  // because the drain has already given its QP the one error completion.
+  assign build_err = build_read && result_rdata.err;
+
+  always_comb begin
+    build_cqe         = '0;
+    build_cqe.wr_id   = cqe_rdata.wr_id;
+    build_cqe.bytes   = cqe_rdata.bytes;
+    build_cqe.idx     = cqe_rdata.idx;
+    build_cqe.qpn     = cqe_rdata.qpn;
+    build_cqe.status  = cqe_rdata.status;
+    build_cqe.is_recv = cqe_rdata.is_recv;
+    build_cqe.phase   = cqe_rdata.phase;
+    if (build_read) begin
+      build_cqe.wr_id = build_err ? '0 : result_rdata.wr_id;
+      if (!cqe_rdata.is_recv) begin
+        build_cqe.bytes = build_err ? '0 : result_rdata.length;
+      end
+    end
+  end
+
+  assign build_line = cqe_rdata.slot_addr[SLOT_ADDR_W-1:LANE_W];
+  assign build_lane = cqe_rdata.slot_addr[LANE_W-1:0];
+
+  // ENTRY WRITE
+  // Entries gather in the output beat while the next one goes to the following slot of the
+  // same line. The beat is offered once that fails, with one strobe group an entry, or after
+  // GATHER_WAIT cycles without a next entry. Payload and completion writes share one write
+  // channel, so at small messages a beat of one entry costs as much as a packet.
+  logic              out_valid;
+  logic              out_open;  // still taking entries
+  logic              aw_out_valid;
+  logic              w_out_valid;
+  logic [LINE_W-1:0] out_line;
+  logic [LANE_W-1:0] out_lane;  // lane of the newest entry
+  logic [CQE_LANES-1:0] out_lanes;
+  cqe_t              out_cqe [CQE_LANES];
+  logic [TRK_AW-1:0] out_ptr;  // tracker entry of the newest entry
+  logic              out_merge;
+  logic              out_offer;
+  logic              out_full;  // newest entry in the last lane
+  logic [$clog2(GATHER_WAIT+1)-1:0] out_wait;
+  logic              out_done;
+  logic              wr_last    [TRK_DEPTH];  // by job: last entry of its write
+  logic              rd_err     [TRK_DEPTH];  // by job: the entry carries DMA_ERROR
+
+  assign out_merge  = out_open && build_valid && (build_line == out_line) && !out_full &&
+                      (build_lane == out_lane + 1'b1);
+  assign out_full   = (32'(out_lane) == CQE_LANES - 1);
+  assign out_offer  = out_open && !out_merge &&
+                      (build_valid || out_full || (32'(out_wait) == GATHER_WAIT));
+  assign out_done   = out_valid && !out_open && (!aw_out_valid || cpl_aw_ready) &&
+                      (!w_out_valid || cpl_w_ready);
+  assign build_load = build_valid && (!out_valid || out_done || out_merge);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid    <= 1'b0;
+      out_open     <= 1'b0;
+      out_wait     <= '0;
+      aw_out_valid <= 1'b0;
+      w_out_valid  <= 1'b0;
+    end else begin
       if (build_load) begin
+        out_wait <= '0;
+      end else if (out_open && !aw_issue && !build_valid) begin
+        out_wait <= out_wait + 1'b1;
+      end
+      if (build_load) begin
+        out_valid <= 1'b1;
+        out_open  <= 1'b1;
+      end else if (out_done) begin
+        out_valid <= 1'b0;
+      end else if (out_offer) begin
+        out_open <= 1'b0;
+      end
+      if (out_offer) begin
         aw_out_valid <= 1'b1;
       end else if (cpl_aw_ready) begin
         aw_out_valid <= 1'b0;
       end
-      if (build_load) begin
+      if (out_offer) begin
         w_out_valid <= 1'b1;
       end else if (cpl_w_ready) begin
         w_out_valid <= 1'b0;
@@ -618,41 +706,37 @@ module nv_host_cmpl
     end
   end
 
-  // A failed read leaves wr_id and a read length at zero.
-  always_comb begin
-    build_cqe         = '0;
-    build_cqe.wr_id   = result_rdata.err ? '0 : result_rdata.wr_id;
-    build_cqe.bytes   = cqe_rdata.bytes;
-    build_cqe.idx     = cqe_rdata.idx;
-    build_cqe.qpn     = cqe_rdata.qpn;
-    build_cqe.status  = result_rdata.err ? ST_DMA_ERROR : cqe_rdata.status;
-    build_cqe.is_recv = cqe_rdata.is_recv;
-    build_cqe.phase   = cqe_rdata.phase;
-    if (cqe_rdata.bytes_from_wqe) begin
-      build_cqe.bytes = result_rdata.err ? '0 : result_rdata.length;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (build_load) begin
-      aw_out_line <= cqe_rdata.slot_addr[SLOT_ADDR_W-1:LANE_W];
-      w_out_cqe   <= build_cqe;
-      w_out_lane  <= cqe_rdata.slot_addr[LANE_W-1:0];
+      out_line                <= build_line;
+      out_lane                <= build_lane;
+      out_ptr                 <= build_ptr;
+      out_cqe[build_lane]     <= build_cqe;
+      wr_last[build_ptr]      <= 1'b0;
+      rd_err[build_ptr]       <= build_err;
+      if (out_merge) begin
+        out_lanes[build_lane] <= 1'b1;
+      end else begin
+        out_lanes <= CQE_LANES'(1) << build_lane;
+      end
+    end
+    if (out_offer) begin
+      wr_last[out_ptr] <= 1'b1;
     end
   end
 
   always_comb begin
     cpl_aw      = '0;
     cpl_aw.id   = AXI_ID_CQE_WRITE;
-    cpl_aw.addr = {aw_out_line, BEAT_LOG'(0)};
+    cpl_aw.addr = {out_line, BEAT_LOG'(0)};
     cpl_aw.len  = 8'd0;
   end
 
   always_comb begin
-    cpl_w      = '0;
-    cpl_w.data = {CQE_LANES{w_out_cqe}};
+    cpl_w = '0;
     for (int lane = 0; lane < CQE_LANES; lane++) begin
-      cpl_w.strb[lane*CQE_BYTES+:CQE_BYTES] = {CQE_BYTES{32'(w_out_lane) == lane}};
+      cpl_w.data[lane*CQE_W+:CQE_W]         = out_cqe[lane];
+      cpl_w.strb[lane*CQE_BYTES+:CQE_BYTES] = {CQE_BYTES{out_lanes[lane]}};
     end
     cpl_w.last = 1'b1;
   end
@@ -661,7 +745,6 @@ module nv_host_cmpl
   assign cpl_w_valid  = w_out_valid;
 
   // WRITE RESPONSES
-  logic     wr_read_err[TRK_DEPTH];  // by write order: the entry carries DMA_ERROR
   logic     wr_resp_err[TRK_DEPTH];  // by write order: the write failed
   trk_ptr_t wr_issued;
   trk_ptr_t wr_acked;
@@ -674,7 +757,7 @@ module nv_host_cmpl
       wr_issued <= '0;
       wr_acked  <= '0;
     end else begin
-      if (build_load) begin
+      if (out_offer) begin
         wr_issued <= wr_issued + 1'b1;
       end
       if (cpl_b_valid) begin
@@ -684,9 +767,6 @@ module nv_host_cmpl
   end
 
   always_ff @(posedge clk) begin
-    if (build_load) begin
-      wr_read_err[wr_issued[TRK_AW-1:0]] <= result_rdata.err;
-    end
     if (cpl_b_valid) begin
       wr_resp_err[wr_acked[TRK_AW-1:0]] <= (cpl_b.resp != AXI_OKAY);
     end
@@ -695,8 +775,11 @@ module nv_host_cmpl
   // DONE
   // A failed job waits here until the QP pipeline takes its error, and a failed write also
   // until the rewrite before it has gone in. The done of a failed write comes with its
-  // rewrite. A job with both a read and a write error counts two responses, so the next done
-  // waits one cycle for the second pulse.
+  // rewrite. A failed write counts once, with the last of its entries. Its first entry of each
+  // QP is written again with DMA_ERROR, and further entries of that QP with their own status,
+  // so the QP has one error completion. A job with both a read
+  // and a write error counts two responses, so the next done waits one cycle for the second
+  // pulse.
   logic done_pending;
   logic done_drop;
   logic done_acked;
@@ -708,7 +791,11 @@ module nv_host_cmpl
   logic done_q_valid;
   logic done_q_read_err;
   logic done_q_write_err;
+  logic done_q_last;  // last entry of its write
+  logic done_repeat;  // the QP already failed earlier in this write
   logic extra_err;
+  logic seen_valid[CQE_LANES-1];
+  qpn_t seen_qpn  [CQE_LANES-1];
 
   assign done_pending = (head != tail);
   assign done_drop    = dropped[head[TRK_AW-1:0]];
@@ -718,7 +805,7 @@ module nv_host_cmpl
   assign done_wait    = rw_due && rw_valid;
   assign done_retire  = done_q_valid && !done_wait && (!done_err || err_ready);
   assign done_free    = !done_q_valid || done_retire;
-  assign done_double  = done_retire && done_q_read_err && done_q_write_err;
+  assign done_double  = done_retire && done_q_read_err && done_q_write_err && done_q_last;
   assign done_issue   = done_pending && (done_drop || done_acked) && done_free && !done_double;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -729,21 +816,58 @@ module nv_host_cmpl
       done_q_valid     <= 1'b0;
       done_q_read_err  <= 1'b0;
       done_q_write_err <= 1'b0;
+      done_q_last      <= 1'b0;
       extra_err        <= 1'b0;
     end else begin
       if (done_issue) begin
         head <= head + 1'b1;
       end
-      if (done_issue && !done_drop) begin
+      if (done_issue && !done_drop && wr_last[head[TRK_AW-1:0]]) begin
         wr_retired <= wr_retired + 1'b1;
       end
       inflight <= inflight + (TRK_PW + 1)'(s0_job || s0_rewrite) - (TRK_PW + 1)'(done_issue);
       if (done_free) begin
         done_q_valid     <= done_issue;
-        done_q_read_err  <= done_issue && !done_drop && wr_read_err[wr_retired[TRK_AW-1:0]];
+        done_q_read_err  <= done_issue && !done_drop && rd_err[head[TRK_AW-1:0]];
         done_q_write_err <= done_issue && !done_drop && wr_resp_err[wr_retired[TRK_AW-1:0]];
+        done_q_last      <= done_issue && !done_drop && wr_last[head[TRK_AW-1:0]];
       end
       extra_err <= done_double;
+    end
+  end
+
+  always_comb begin
+    done_repeat = 1'b0;
+    for (int i = 0; i < CQE_LANES - 1; i++) begin
+      done_repeat = done_repeat || (seen_valid[i] && (seen_qpn[i] == job_rdata.job.qpn));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CQE_LANES - 1; i++) begin
+        seen_valid[i] <= 1'b0;
+      end
+    end else if (done_retire && done_q_last) begin
+      for (int i = 0; i < CQE_LANES - 1; i++) begin
+        seen_valid[i] <= 1'b0;
+      end
+    end else if (rw_due && done_retire && !done_repeat) begin
+      for (int i = 0; i < CQE_LANES - 1; i++) begin
+        if (!seen_valid[i] && ((i == 0) || seen_valid[i-1])) begin
+          seen_valid[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rw_due && done_retire && !done_repeat) begin
+      for (int i = 0; i < CQE_LANES - 1; i++) begin
+        if (!seen_valid[i] && ((i == 0) || seen_valid[i-1])) begin
+          seen_qpn[i] <= job_rdata.job.qpn;
+        end
+      end
     end
   end
 
@@ -760,19 +884,21 @@ module nv_host_cmpl
   always_ff @(posedge clk) begin
     if (done_retire && rw_due) begin
       rw_job        <= job_rdata.job;
-      rw_job.status <= ST_DMA_ERROR;
+      rw_job.status <= (job_rdata.job.read_back || done_repeat) ? job_rdata.job.status :
+                       ST_DMA_ERROR;
       rw_slot       <= job_rdata.slot_addr;
       rw_phase      <= job_rdata.phase;
     end
   end
 
-  // A failed send entry is written with DMA_ERROR, now or by its rewrite.
+  // A failed send entry outside a drain is written with DMA_ERROR by its rewrite.
   assign done_valid    = done_retire && !rw_due;
   assign done          = job_rdata.job;
   assign err_valid     = done_err && !done_wait;
   assign err_qpn       = job_rdata.job.qpn;
-  assign err_send      = !job_rdata.job.is_recv;
-  assign cnt_axi_error = (done_retire && (done_q_read_err || done_q_write_err)) || extra_err;
+  assign err_send      = !job_rdata.job.is_recv && !job_rdata.job.read_back && !done_repeat;
+  assign cnt_axi_error = (done_retire && (done_q_read_err || (done_q_write_err && done_q_last))) ||
+                         extra_err;
 
 `ifndef SYNTHESIS
   // Register side
@@ -840,6 +966,13 @@ module nv_host_cmpl
   assert property (@(posedge clk) disable iff (!rst_n)
     err_valid && !err_ready |=> err_valid && $stable(
       err_qpn
+  ));
+  a_beat_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (out_lanes != '0));
+  a_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_open && !out_done |=> out_valid && !out_open && $stable(
+      out_lanes
   ));
   a_no_job_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s0_valid);

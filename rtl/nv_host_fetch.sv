@@ -9,7 +9,8 @@ module nv_host_fetch
     parameter type ev_t = nv_event_t,
     parameter type sq_fill_t = nv_sq_fill_t,
     parameter type rq_fill_t = nv_rq_fill_t,
-    parameter type burst_t = nv_fetch_burst_t
+    parameter type burst_t = nv_fetch_burst_t,
+    parameter type wrid_fill_t = nv_wrid_fill_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,6 +49,13 @@ module nv_host_fetch
     output logic     ev_valid,
     input  logic     ev_ready,
     output ev_t      ev,
+
+    // wr_id store of the completion writer
+    output qpn_t       wrid_probe_qpn,
+    output logic       wrid_probe_rq,
+    input  logic       wrid_hold,       // a completion of this queue still needs the old slot
+    output logic       wrid_fill_valid,
+    output wrid_fill_t wrid_fill,
 
     // Fence for a drain
     input  logic fence_req,
@@ -189,8 +197,10 @@ module nv_host_fetch
     beat_in              = '0;
     beat_in.err          = (r.resp != AXI_OKAY);
     beat_in.last         = r.last;
+    beat_in.lower.wr_id  = r.data[0+:64];
     beat_in.lower.addr   = r.data[8*8+:ADDR_W];
     beat_in.lower.length = r.data[16*8+:LEN_W];
+    beat_in.upper.wr_id  = r.data[ENTRY_BYTES*8+:64];
     beat_in.upper.addr   = r.data[(ENTRY_BYTES+8)*8+:ADDR_W];
     beat_in.upper.length = r.data[(ENTRY_BYTES+16)*8+:LEN_W];
   end
@@ -248,6 +258,8 @@ module nv_host_fetch
   logic           beat_end;
   logic           burst_end;
   logic           load;
+  logic           released;  // entry shown to the event port before a hold came up
+  logic           held;
 
   // ERROR HOLD
   // The failing QP is dropped here until the pipeline has marked it draining, because the
@@ -286,7 +298,11 @@ module nv_host_fetch
   end
 
   // UNPACKER
-  assign active = bst_valid && !bst_chk && bt_valid;
+  // An entry waits while a completion range of its queue is still being expanded, because
+  // the refill of a slot would overwrite the wr_id that range has yet to look up. The hold is
+  // looked at only before the entry is first shown, so a shown event stays valid.
+  assign held = wrid_hold && !released;
+  assign active = bst_valid && !bst_chk && bt_valid && !held;
   assign entry = bt_half ? beat_out.upper : beat_out.lower;
   assign drop = bst_drop || bst_failed || beat_out.err;
   assign raise = active && beat_out.err && !bst_failed && (hold_state == HOLD_IDLE);
@@ -312,6 +328,7 @@ module nv_host_fetch
       bst_drop   <= 1'b0;
       bst_failed <= 1'b0;
       bst_first  <= 1'b0;
+      released   <= 1'b0;
       bt_valid   <= 1'b0;
       bt_half    <= 1'b0;
       rd_left    <= '0;
@@ -334,6 +351,8 @@ module nv_host_fetch
       end else if (burst_end) begin
         bst_valid <= 1'b0;
       end
+
+      released <= active && !step;
 
       if (bst_chk) begin
         bst_chk  <= 1'b0;
@@ -380,13 +399,15 @@ module nv_host_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_fill_valid <= 1'b0;
-      rq_fill_valid <= 1'b0;
-      cnt_axi_error <= 1'b0;
+      sq_fill_valid   <= 1'b0;
+      rq_fill_valid   <= 1'b0;
+      wrid_fill_valid <= 1'b0;
+      cnt_axi_error   <= 1'b0;
     end else begin
-      sq_fill_valid <= step && !drop && !bst_is_rq;
-      rq_fill_valid <= step && !drop && bst_is_rq;
-      cnt_axi_error <= raise;
+      sq_fill_valid   <= step && !drop && !bst_is_rq;
+      rq_fill_valid   <= step && !drop && bst_is_rq;
+      wrid_fill_valid <= step && !drop;
+      cnt_axi_error   <= raise;
     end
   end
 
@@ -400,7 +421,15 @@ module nv_host_fetch
     rq_fill.rq_idx <= ent_idx;
     rq_fill.addr   <= entry.addr;
     rq_fill.length <= entry.length;
+    wrid_fill.qpn    <= bst_qpn;
+    wrid_fill.is_rq  <= bst_is_rq;
+    wrid_fill.slot   <= slot_t'(ent_idx);
+    wrid_fill.wr_id  <= entry.wr_id;
+    wrid_fill.length <= entry.length;
   end
+
+  assign wrid_probe_qpn = bst_qpn;
+  assign wrid_probe_rq  = bst_is_rq;
 
   // FENCE
   // Done once every burst pushed up to the request has been unpacked and its events queued.

@@ -345,6 +345,11 @@ module nv_host_if
   logic fetch_ev_ready;
   ev_t  fetch_ev;
   logic fetch_cnt_axi_error;
+  qpn_t wrid_probe_qpn;
+  logic wrid_probe_rq;
+  logic wrid_hold;
+  logic wrid_fill_valid;
+  nv_wrid_fill_t wrid_fill;
 
   nv_host_fetch #(
       .CFG      (CFG),
@@ -381,6 +386,11 @@ module nv_host_if
       .ev_valid     (fetch_ev_valid),
       .ev_ready     (fetch_ev_ready),
       .ev           (fetch_ev),
+      .wrid_probe_qpn(wrid_probe_qpn),
+      .wrid_probe_rq(wrid_probe_rq),
+      .wrid_hold    (wrid_hold),
+      .wrid_fill_valid(wrid_fill_valid),
+      .wrid_fill    (wrid_fill),
       .fence_req    (fence_req),
       .fence_done   (fetch_fence_done),
       .cnt_axi_error(fetch_cnt_axi_error)
@@ -478,6 +488,11 @@ module nv_host_if
       .job_ready      (cpl_job_ready),
       .job            (cpl_job),
       .done_valid     (cpl_done_valid),
+      .wrid_probe_qpn (wrid_probe_qpn),
+      .wrid_probe_rq  (wrid_probe_rq),
+      .wrid_hold      (wrid_hold),
+      .wrid_fill_valid(wrid_fill_valid),
+      .wrid_fill      (wrid_fill),
       .drain_jobs_done(drain_jobs_done)
   );
 

@@ -3,12 +3,10 @@ module nv_host_jobs
   import nv_pkg::*;
   import nv_host_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */
-    // Kept for the common parameter list; nothing here is sized by it.
     parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type job_t = nv_cpl_job_t,
     parameter type range_t = nv_cpl_range_t,
+    parameter type wrid_fill_t = nv_wrid_fill_t,
     parameter int unsigned RANGE_DEPTH = 4,
     localparam int unsigned CREDIT_W = $clog2(RANGE_DEPTH + 1)
 ) (
@@ -24,10 +22,21 @@ module nv_host_jobs
     output job_t job,
     input  logic done_valid,
 
+    // Fetched entries
+    input  qpn_t       wrid_probe_qpn,
+    input  logic       wrid_probe_rq,
+    output logic       wrid_hold,
+    input  logic       wrid_fill_valid,
+    input  wrid_fill_t wrid_fill,
+
     output logic drain_jobs_done  // every job up to a drain's mark is done
 );
 
   localparam int unsigned OUT_W = 16;  // jobs handed out and not yet done
+  localparam int unsigned QA = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1;
+  localparam int unsigned SLOTS = CFG.wqe_slots;
+  localparam int unsigned SLOT_AW = $clog2(SLOTS);
+  localparam int unsigned WRID_W = 64;
 
   // RANGE QUEUE
   logic                  range_in_ready;
@@ -102,6 +111,10 @@ module nv_host_jobs
   end
 
   // JOB
+  job_t job_q;
+  logic [WRID_W-1:0] wrid_rdata;
+  logic [2*LEN_W-1:0] length_rdata;
+
   assign is_recv = (cr.kind == RG_RECV) || (cr.kind == RG_DRAIN_RECV);
   assign pos     = cr_idx & ((IDX_W'(1) << cr.ring_log) - 1'b1);
 
@@ -124,16 +137,120 @@ module nv_host_jobs
     end
   end
 
+  // A drain also completes entries that were posted but never fetched, so its jobs read
+  // wr_id and length back from the work entry.
   always_ff @(posedge clk) begin
     if (job_load) begin
-      job.qpn            <= cr.qpn;
-      job.cqn            <= cr.cqn;
-      job.is_recv        <= is_recv;
-      job.idx            <= cr_idx;
-      job.wqe_addr       <= {cr.base, {BEAT_LOG{1'b0}}} | (addr_t'(pos) << WQE_LOG);
-      job.bytes          <= (cr.kind == RG_RECV) ? cr.bytes : '0;
-      job.bytes_from_wqe <= !is_recv;
-      job.status         <= status;
+      job_q.qpn       <= cr.qpn;
+      job_q.cqn       <= cr.cqn;
+      job_q.is_recv   <= is_recv;
+      job_q.idx       <= cr_idx;
+      job_q.wr_id     <= '0;
+      job_q.wqe_addr  <= {cr.base, {BEAT_LOG{1'b0}}} | (addr_t'(pos) << WQE_LOG);
+      job_q.bytes     <= (cr.kind == RG_RECV) ? cr.bytes : '0;
+      job_q.read_back <= (cr.kind == RG_DRAIN_SEND) || (cr.kind == RG_DRAIN_RECV);
+      job_q.status    <= status;
+    end
+  end
+
+  always_comb begin
+    job = job_q;
+    if (!job_q.read_back) begin
+      job.wr_id = wrid_rdata;
+      if (!job_q.is_recv) begin
+        job.bytes = job_q.idx[0] ? length_rdata[2*LEN_W-1:LEN_W] : length_rdata[LEN_W-1:0];
+      end
+    end
+  end
+
+  // WR_ID STORE
+  // One word for each cache slot of every queue, written by the fetch and read as the job is
+  // made. The read data stays put while the job waits, as nothing else reads these RAMs.
+  nv_ram_1r1w #(
+      .DEPTH(CFG.num_qp * 2 * SLOTS),
+      .WIDTH(WRID_W)
+  ) u_wrid (
+      .clk  (clk),
+      .we   (wrid_fill_valid),
+      .waddr({wrid_fill.qpn[QA-1:0], wrid_fill.is_rq, wrid_fill.slot[SLOT_AW-1:0]}),
+      .wdata(wrid_fill.wr_id),
+      .re   (job_load),
+      .raddr({cr.qpn[QA-1:0], is_recv, cr_idx[SLOT_AW-1:0]}),
+      .rdata(wrid_rdata)
+  );
+
+  // Posted lengths of SQ entries, two slots a word
+  nv_ram_1r1w #(
+      .DEPTH     (CFG.num_qp * SLOTS / 2),
+      .WIDTH     (2 * LEN_W),
+      .WRITE_MASK(1'b1)
+  ) u_length (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (wrid_fill_valid && !wrid_fill.is_rq),
+      .waddr({wrid_fill.qpn[QA-1:0], wrid_fill.slot[SLOT_AW-1:1]}),
+      .wdata({wrid_fill.length, wrid_fill.length}),
+      .wmask(wrid_fill.slot[0] ? {{LEN_W{1'b1}}, {LEN_W{1'b0}}} : {{LEN_W{1'b0}}, {LEN_W{1'b1}}}),
+      .re   (job_load),
+      .raddr({cr.qpn[QA-1:0], cr_idx[SLOT_AW-1:1]}),
+      .rdata(length_rdata)
+  );
+
+  // FILL HOLD
+  // Queues with a range waiting or being expanded. The answer is a cycle late, which is
+  // safe because a slot is refilled only long after the range that freed it was pushed.
+  logic   tag_valid[RANGE_DEPTH];
+  qpn_t   tag_qpn  [RANGE_DEPTH];
+  logic   tag_rq   [RANGE_DEPTH];
+  logic   [$clog2(RANGE_DEPTH)-1:0] tag_wp;
+  logic   [$clog2(RANGE_DEPTH)-1:0] tag_rp;
+  logic   hold_next;
+
+  function automatic logic range_rq(input nv_range_e kind);
+    return (kind == RG_RECV) || (kind == RG_DRAIN_RECV);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_wp <= '0;
+      tag_rp <= '0;
+      for (int i = 0; i < RANGE_DEPTH; i++) begin
+        tag_valid[i] <= 1'b0;
+      end
+    end else begin
+      if (range_valid) begin
+        tag_wp <= tag_wp + 1'b1;
+        tag_valid[tag_wp] <= 1'b1;
+      end
+      if (rq_pop) begin
+        tag_rp <= tag_rp + 1'b1;
+        tag_valid[tag_rp] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_valid) begin
+      tag_qpn[tag_wp] <= range.qpn;
+      tag_rq[tag_wp]  <= range_rq(range.kind);
+    end
+  end
+
+  always_comb begin
+    hold_next = range_valid && (range.qpn == wrid_probe_qpn) &&
+                (range_rq(range.kind) == wrid_probe_rq);
+    hold_next = hold_next || (cr_valid && (cr.qpn == wrid_probe_qpn) && (is_recv == wrid_probe_rq));
+    for (int i = 0; i < RANGE_DEPTH; i++) begin
+      hold_next = hold_next || (tag_valid[i] && (tag_qpn[i] == wrid_probe_qpn) &&
+                                (tag_rq[i] == wrid_probe_rq));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrid_hold <= 1'b0;
+    end else begin
+      wrid_hold <= hold_next;
     end
   end
 
@@ -180,6 +297,10 @@ module nv_host_jobs
   assert property (@(posedge clk) disable iff (!rst_n) outstanding != '1);
   a_one_mark :
   assert property (@(posedge clk) disable iff (!rst_n) mark_event |-> !mark_pending);
+  a_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) range_valid |-> !tag_valid[tag_wp]);
+  a_tag_ring :
+  assert property (@(posedge clk) (RANGE_DEPTH & (RANGE_DEPTH - 1)) == 0);
   a_empty_only_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
     range_valid |-> (range.count != '0) || range.mark);

@@ -14,8 +14,8 @@ package nv_host_pkg;
   typedef logic [COUNT_W-1:0] count_t;
 
   // WORK-ENTRY FETCH
-  localparam int unsigned FETCH_BEATS = 32;  // beat buffer, reserved before a read is issued
-  localparam int unsigned FETCH_BURSTS = 16;  // bursts in flight
+  localparam int unsigned FETCH_BEATS = 256;  // beat buffer, reserved before a read is issued
+  localparam int unsigned FETCH_BURSTS = 32;  // bursts in flight
   localparam int unsigned BURST_ENTRY_W = 5;  // 1 to 16 entries a burst
   localparam int unsigned BURST_BEAT_W = 4;  // 1 to 9 beats a burst
 
@@ -31,11 +31,21 @@ package nv_host_pkg;
     addr_t          addr;     // 128-byte line holding the first entry
   } nv_fetch_burst_t;
 
-  // The part of a work entry the engine keeps: bytes 8 to 19
+  // The part of a work entry the engine keeps: bytes 0 to 19
   typedef struct packed {
-    addr_t addr;
-    len_t  length;
+    logic [63:0] wr_id;
+    addr_t       addr;
+    len_t        length;
   } nv_wqe_body_t;
+
+  // A fetched entry's wr_id and posted length, kept for its completion
+  typedef struct packed {
+    qpn_t        qpn;
+    logic        is_rq;
+    slot_t       slot;
+    logic [63:0] wr_id;
+    len_t        length;
+  } nv_wrid_fill_t;
 
   // REGISTER COMMANDS
   typedef enum logic [2:0] {

@@ -307,9 +307,10 @@ package nv_pkg;
     cqn_t cqn;
     logic is_recv;
     idx_t idx;             // work-entry ring index
-    addr_t wqe_addr;       // address of the work entry, for wr_id and length
-    len_t bytes;
-    logic bytes_from_wqe;  // send completions report the posted length
+    logic [63:0] wr_id;
+    len_t bytes;           // received length, or a send's posted length
+    logic read_back;       // wr_id and a send's length are read from the work entry
+    addr_t wqe_addr;       // address of the work entry, for a read back
     nv_status_e status;
   } nv_cpl_job_t;
 

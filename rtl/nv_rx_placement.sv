@@ -65,7 +65,7 @@ module nv_rx_placement
   localparam int unsigned QA = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1;
   localparam int unsigned EV_DEPTH = 16;
   localparam int unsigned WORK_DEPTH = 16;
-  localparam int unsigned TRACK_DEPTH = 256;
+  localparam int unsigned TRACK_DEPTH = 512;
   localparam int unsigned CPL_SLOTS = 32;
   localparam int unsigned EV_CW = $clog2(EV_DEPTH + 2);
   localparam int unsigned WORK_CW = $clog2(WORK_DEPTH + 2);

@@ -114,6 +114,7 @@ module tb_host_cmpl;
   int pct_w_ready = 70;
   int pct_r_valid = 80;
   int pct_b_valid = 80;
+  int pct_read_back = 30;  // drain jobs, whose wr_id is read from the work entry
   int pct_read_err = 3;
   int pct_write_err = 3;
   int pct_err_ready = 50;
@@ -169,6 +170,7 @@ module tb_host_cmpl;
   bit                 rec_phase           [MAX_JOBS];
   bit                 rec_rerr            [MAX_JOBS];
   bit                 rec_werr            [MAX_JOBS];
+  bit                 rec_repeat          [MAX_JOBS];  // its QP failed earlier in the same write
   bit                 rec_acked           [MAX_JOBS];
   bit                 rec_done            [MAX_JOBS];
   bit                 rec_rewrite         [MAX_JOBS];  // rewrite of a failed write
@@ -186,6 +188,7 @@ module tb_host_cmpl;
   int                 seen_axi_errors = 0;
   int                 drops = 0;
   int                 wraps_seen = 0;
+  int                 repeats = 0;  // failed entries of a QP that failed earlier in the write
 
   // Expected entry, byte i in bits 8i+7:8i
   function automatic logic [255:0] expected_entry(input int n);
@@ -193,9 +196,12 @@ module tb_host_cmpl;
     logic [ 63:0] wr_id;
     logic [ 31:0] count;
     logic [  7:0] status;
-    wr_id  = rec_rerr[n] ? 64'd0 : rec_wrid[n];
-    count  = rec_job[n].bytes_from_wqe ? (rec_rerr[n] ? 32'd0 : rec_len[n]) : rec_job[n].bytes;
-    status = rec_rerr[n] ? 8'd3 : 8'(rec_job[n].status);
+    // A job with wr_id on chip brings it, and a send's posted length, in the job itself.
+    wr_id  = !rec_job[n].read_back ? rec_job[n].wr_id : rec_rerr[n] ? 64'd0 : rec_wrid[n];
+    count  = (rec_job[n].read_back && !rec_job[n].is_recv) ? (rec_rerr[n] ? 32'd0 : rec_len[n]) :
+        rec_job[n].bytes;
+    // A read-back entry keeps its status when the read fails
+    status = 8'(rec_job[n].status);
     e      = '0;
     for (int i = 0; i < 8; i++) e[8*i+:8] = wr_id[8*i+:8];
     for (int i = 0; i < 4; i++) e[8*(8+i)+:8] = count[8*i+:8];
@@ -214,17 +220,21 @@ module tb_host_cmpl;
     logic [63:0] wqe;
     logic [63:0] wr_id;
     logic [31:0] length;
-    j.qpn            = qpn_t'($urandom);
+    // Most jobs go to two QPs, so one write can hold two entries of a QP
+    j.qpn            = ($urandom_range(3, 0) != 0) ? qpn_t'($urandom_range(1, 0)) : qpn_t'($urandom);
     j.cqn            = tb_cqn[mix[$urandom_range(hot_count-1, 0)]];
     j.is_recv        = 1'($urandom);
     j.idx            = idx_t'($urandom);
     wqe              = WQE_REGION + 64'(n) * 64;
     j.wqe_addr       = wqe;
     j.bytes          = $urandom;
-    j.bytes_from_wqe = 1'($urandom);
+    j.read_back      = ($urandom_range(99, 0) < pct_read_back);
     j.status         = nv_status_e'($urandom_range(4, 0));
     wr_id            = {$urandom, $urandom};
     length           = $urandom;
+    // The wr_id field of a read-back job carries noise the writer must ignore
+    j.wr_id          = j.read_back ? {$urandom, $urandom} : wr_id;
+    if (!j.read_back && !j.is_recv) j.bytes = length;
     rec_wrid[n]      = wr_id;
     rec_len[n]       = length;
     for (int i = 0; i < 64; i++) mem[wqe+64'(i)] = 8'($urandom);
@@ -244,6 +254,7 @@ module tb_host_cmpl;
     mask = 16'((32'd1 << m_size_log[c]) - 1);
     used = m_pi[c] - m_ci[c];
     rec_drop[n] = (32'(used) == (32'd1 << m_size_log[c]));
+    rec_rerr[n] = 1'b0;
     exp_done_q.push_back(n);
     if (rec_drop[n]) begin
       m_overrun[c] = 1'b1;
@@ -254,7 +265,7 @@ module tb_host_cmpl;
       rec_phase[n] = !m_pi[c][m_size_log[c]];
       if (!rec_phase[n]) wraps_seen++;
       m_pi[c] = m_pi[c] + 1'b1;
-      exp_read_q.push_back(n);
+      if (j.read_back) exp_read_q.push_back(n);
       exp_write_q.push_back(n);
       ring_q[c].push_back(n);
     end
@@ -417,13 +428,16 @@ module tb_host_cmpl;
           if (err_valid !== (!rec_drop[n] && !rec_rewrite[n] && (rec_rerr[n] || rec_werr[n])))
             fail($sformatf("err_valid %0b for job %0d", err_valid, n));
           if (err_valid && err_qpn !== rec_job[n].qpn) fail("err_qpn");
-          if (err_valid && err_send !== !rec_job[n].is_recv)
+          if (err_valid && err_send !== (!rec_job[n].is_recv && !rec_job[n].read_back &&
+                                         !(rec_werr[n] && rec_repeat[n])))
             fail($sformatf("err_send %0b for job %0d", err_send, n));
           if (failed_write) begin
             automatic int m = rewrite_next++;
             automatic int c = cq_index(rec_job[n].cqn);
             rec_job[m] = rec_job[n];
-            rec_job[m].status = ST_DMA_ERROR;
+            // A drain entry, or a second entry of one QP in the failed write, keeps its status,
+            // so the QP gets no second error completion
+            if (!rec_job[m].read_back && !rec_repeat[n]) rec_job[m].status = ST_DMA_ERROR;
             rec_wrid[m] = rec_wrid[n];
             rec_len[m] = rec_len[n];
             rec_slot[m] = rec_slot[n];
@@ -434,7 +448,7 @@ module tb_host_cmpl;
             rec_werr[m] = 1'b0;
             rec_acked[m] = 1'b0;
             rec_done[m] = 1'b0;
-            exp_read_q.push_back(m);
+            if (rec_job[m].read_back) exp_read_q.push_back(m);
             exp_write_q.push_back(m);
             exp_done_q.push_back(m);
             foreach (ring_q[c][i]) if (ring_q[c][i] == n) ring_q[c][i] = m;
@@ -455,13 +469,15 @@ module tb_host_cmpl;
   } resp_t;
 
   resp_t     read_q            [$];
-  resp_t     b_q               [$];
+  resp_t     b_q               [$];  // n counts the entries of the write
+  int        b_jobs            [$];  // entries of the writes in b_q, in order
   nv_axi_a_t aw_q              [$];
   nv_axi_w_t w_q               [$];
   longint    last_read_due = 0;
   longint    last_b_due = 0;
   int        reads_taken = 0;
   int        writes_taken = 0;
+  int        entries_written = 0;
 
   function automatic longint due_after(input longint previous);
     longint due;
@@ -469,40 +485,66 @@ module tb_host_cmpl;
     return (due > previous) ? due : previous + 1;
   endfunction
 
+  // A write carries the next entries in order, in whole 32-byte strobe groups of consecutive
+  // lanes of one line, each entry in the lane of its slot.
   task automatic check_write(input nv_axi_a_t aw, input nv_axi_w_t w);
-    int                n;
-    int                lane;
-    logic [KEEP_W-1:0] strb;
-    logic [     255:0] want;
-    logic [      63:0] line;
-    if (exp_write_q.size() == 0) begin
-      fail("write with no entry outstanding");
-      return;
-    end
-    n    = exp_write_q.pop_front();
-    line = rec_slot[n] & ~64'h7F;
-    lane = int'(rec_slot[n][6:5]);
-    strb = KEEP_W'(32'hFFFF_FFFF) << (32 * lane);
-    want = expected_entry(n);
+    int          lanes[$];
+    int          entries[$];
+    int          n;
+    logic [31:0] group;
+    logic [63:0] line;
+    bit          werr;
     if (aw.id !== ID_WRITE || aw.len !== 8'd0) fail("AW id or length");
-    if (aw.addr !== line) fail($sformatf("job %0d AW address %h, expected %h", n, aw.addr, line));
     if (w.last !== 1'b1) fail("W last");
-    if (w.strb !== strb) fail($sformatf("job %0d WSTRB %h, expected %h", n, w.strb, strb));
-    if (w.data[256*lane+:256] !== want) begin
-      fail($sformatf("job %0d entry %h, expected %h", n, w.data[256*lane+:256], want));
+    for (int lane = 0; lane < 4; lane++) begin
+      group = w.strb[32*lane+:32];
+      if (group === 32'hFFFF_FFFF) lanes.push_back(lane);
+      else if (group !== 32'd0) fail($sformatf("WSTRB %h has a partial entry", w.strb));
     end
-    rec_werr[n] = ($urandom_range(99, 0) < pct_write_err);
-    if (rec_werr[n]) begin
+    if (lanes.size() == 0) fail("write with no entry strobed");
+    foreach (lanes[i]) begin
+      if (i > 0 && lanes[i] != lanes[i-1] + 1) fail($sformatf("WSTRB %h skips a lane", w.strb));
+      if (exp_write_q.size() == 0) begin
+        fail("write with no entry outstanding");
+        return;
+      end
+      n    = exp_write_q.pop_front();
+      line = rec_slot[n] & ~64'h7F;
+      if (aw.addr !== line) fail($sformatf("job %0d AW address %h, expected %h", n, aw.addr, line));
+      if (int'(rec_slot[n][6:5]) != lanes[i]) begin
+        fail($sformatf("job %0d in lane %0d, its slot %h", n, lanes[i], rec_slot[n]));
+      end
+      if (w.data[256*lanes[i]+:256] !== expected_entry(n)) begin
+        fail($sformatf("job %0d entry %h, expected %h", n, w.data[256*lanes[i]+:256],
+                       expected_entry(n)));
+      end
+      entries.push_back(n);
+    end
+    werr = ($urandom_range(99, 0) < pct_write_err);
+    if (werr) begin
       exp_axi_errors++;
     end else begin
+      line = aw.addr;
       for (int i = 0; i < KEEP_W; i++) begin
         if (w.strb[i]) mem[line+64'(i)] = w.data[8*i+:8];
       end
-      slot_image[rec_slot[n]] = want;
     end
-    b_q.push_back('{n: n, due: due_after(last_b_due)});
+    foreach (entries[i]) begin
+      rec_werr[entries[i]] = werr;
+      rec_repeat[entries[i]] = 1'b0;
+      for (int k = 0; k < i; k++) begin
+        if (!rec_rewrite[entries[i]] && !rec_rewrite[entries[k]] &&
+            rec_job[entries[k]].qpn == rec_job[entries[i]].qpn)
+          rec_repeat[entries[i]] = 1'b1;
+      end
+      if (werr && rec_repeat[entries[i]]) repeats++;
+      if (!werr) slot_image[rec_slot[entries[i]]] = expected_entry(entries[i]);
+      b_jobs.push_back(entries[i]);
+    end
+    b_q.push_back('{n: entries.size(), due: due_after(last_b_due)});
     last_b_due = b_q[$].due;
     writes_taken++;
+    entries_written += entries.size();
   endtask
 
   always @(posedge clk) begin
@@ -513,7 +555,7 @@ module tb_host_cmpl;
       if (cpl_r_valid && !cpl_r_ready) fail("cpl_r_ready low");
       if (cpl_b_valid && !cpl_b_ready) fail("cpl_b_ready low");
       if (cpl_b_valid) begin
-        rec_acked[b_q[0].n] = 1'b1;
+        repeat (b_q[0].n) rec_acked[b_jobs.pop_front()] = 1'b1;
         void'(b_q.pop_front());
       end
       if (cpl_r_valid) begin
@@ -570,7 +612,7 @@ module tb_host_cmpl;
       if (b_q.size() > 0 && b_q[0].due <= cycle && ($urandom_range(99, 0) < pct_b_valid)) begin
         cpl_b_valid <= 1'b1;
         cpl_b.id    <= ID_WRITE;
-        cpl_b.resp  <= rec_werr[b_q[0].n] ? RESP_SLVERR : AXI_OKAY;
+        cpl_b.resp  <= rec_werr[b_jobs[0]] ? RESP_SLVERR : AXI_OKAY;
       end
     end
   end
@@ -650,6 +692,8 @@ module tb_host_cmpl;
   longint start_cycle;
   int     start_jobs;
   int     rate_jobs;
+  int     start_writes;
+  int     start_entries;
 
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
@@ -710,6 +754,7 @@ module tb_host_cmpl;
     lat_min = 40;
     lat_max = 40;
     pct_job = 100;
+    pct_read_back = 0;
     // A register write takes a few cycles on the register port
     reg_gap_min = 3;
     reg_gap_max = 3;
@@ -733,6 +778,21 @@ module tb_host_cmpl;
     quiesce();
     check_all_stat();
 
+    // One hot CQ: entries of consecutive slots share a write beat
+    hot_count   = 1;
+    start_jobs  = jobs_done;
+    start_writes = writes_taken;
+    start_entries = entries_written;
+    gen_enable  = 1'b1;
+    wait_cycles(1000);
+    quiesce();
+    $display("one CQ: %0d completions in %0d writes", entries_written - start_entries,
+             writes_taken - start_writes);
+    if ((entries_written - start_entries) < 2 * (writes_taken - start_writes)) begin
+      fail("fewer than two entries a write on one CQ at full rate");
+    end
+    check_all_stat();
+
     // Totals
     wait_cycles(4);
     if (jobs_done != jobs_taken || jobs_taken != jobs_made) fail("jobs lost");
@@ -743,13 +803,14 @@ module tb_host_cmpl;
     if (seen_axi_errors != exp_axi_errors) begin
       fail($sformatf("AXI error pulses %0d, expected %0d", seen_axi_errors, exp_axi_errors));
     end
-    if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0 || rewrites == 0) begin
-      fail("stimulus missed drops, wraps, errors or rewrites");
+    if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0 || rewrites == 0 || repeats == 0) begin
+      fail("stimulus missed drops, wraps, errors, rewrites or a QP twice in a failed write");
     end
     if (rewrite_next >= MAX_JOBS) fail("rewrite records overflow");
     $display(
-        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, rewrites %0d, reads %0d, writes %0d",
-        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, rewrites, reads_taken, writes_taken);
+        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, rewrites %0d (%0d of a QP failed in the same write), reads %0d, writes %0d of %0d entries",
+        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, rewrites, repeats, reads_taken,
+        writes_taken, entries_written);
     if (errors == 0) begin
       $display("PASS");
     end else begin

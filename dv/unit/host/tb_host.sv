@@ -330,6 +330,7 @@ module tb_host;
     longint unsigned wr_id;
     int unsigned     bytes;
     int              status;
+    bit              drained;  // written by a drain, which reads wr_id back from the ring
   } cpl_t;
 
   // Software view of each QP
@@ -347,8 +348,8 @@ module tb_host;
   int sq_polled[NQP];
   int rq_polled[NQP];
   wqe_t sq_posted[NQP][$];  // posted and not yet given a completion
-  bit sq_bad[NQP];  // every wr_id read of the SQ ring fails
-  int send_fail_idx[NQP];  // the wr_id read of this send index fails, or -1
+  bit sq_bad[NQP];  // every read of the SQ ring fails
+  int send_fail_idx[NQP];  // the drain's wr_id read of this send index fails, or -1
   int send_rewrite_idx[NQP];  // the completion write of this send index fails once, or -1
   bit sq_noted[NQP];  // a send completion of this open carries DMA_ERROR
   wqe_t rq_posted[NQP][$];
@@ -398,21 +399,24 @@ module tb_host;
     for (int i = 0; i < NUM_CNT; i++) exp_cnt[i] = 0;
   endfunction
 
-  function automatic void expect_send(int q, wqe_t w, int status);
+  function automatic void expect_send(int q, wqe_t w, int status, bit drained = 1'b0);
     cpl_t c;
-    c.idx    = w.idx;
-    c.wr_id  = w.wr_id;
-    c.bytes  = w.len;
-    c.status = status;
+    c.idx     = w.idx;
+    c.wr_id   = w.wr_id;
+    c.bytes   = w.len;
+    c.status  = status;
+    c.drained = drained;
     exp_send[q].push_back(c);
   endfunction
 
-  function automatic void expect_recv(int q, wqe_t w, int unsigned bytes, int status);
+  function automatic void expect_recv(int q, wqe_t w, int unsigned bytes, int status,
+                                      bit drained = 1'b0);
     cpl_t c;
-    c.idx    = w.idx;
-    c.wr_id  = w.wr_id;
-    c.bytes  = bytes;
-    c.status = status;
+    c.idx     = w.idx;
+    c.wr_id   = w.wr_id;
+    c.bytes   = bytes;
+    c.status  = status;
+    c.drained = drained;
     exp_recv[q].push_back(c);
   endfunction
 
@@ -422,12 +426,12 @@ module tb_host;
     bit first = !sq_noted[q];
     while (sq_posted[q].size() != 0) begin
       automatic wqe_t w = sq_posted[q].pop_front();
-      expect_send(q, w, (first && qp_cause[q] != 0) ? qp_cause[q] : ST_FLUSHED_I);
+      expect_send(q, w, (first && qp_cause[q] != 0) ? qp_cause[q] : ST_FLUSHED_I, 1'b1);
       first = 1'b0;
     end
     while (rq_posted[q].size() != 0) begin
       automatic wqe_t w = rq_posted[q].pop_front();
-      expect_recv(q, w, 0, ST_FLUSHED_I);
+      expect_recv(q, w, 0, ST_FLUSHED_I, 1'b1);
     end
   endfunction
 
@@ -699,11 +703,11 @@ module tb_host;
       return;
     end
     c = recv ? exp_recv[q].pop_front() : exp_send[q].pop_front();
-    // A failed wr_id read leaves wr_id and the send length at zero
-    if (!recv && (sq_bad[q] || c.idx == send_fail_idx[q])) begin
+    // Only a drain reads wr_id back. A failed read leaves wr_id and the send length at zero
+    // and the status as the drain gave it.
+    if (!recv && c.drained && (sq_bad[q] || c.idx == send_fail_idx[q])) begin
       c.wr_id  = 0;
       c.bytes  = 0;
-      c.status = ST_DMA_I;
       if (c.idx == send_fail_idx[q]) send_fail_idx[q] = -1;
     end
     // A failed completion write is written again with DMA_ERROR
@@ -795,8 +799,7 @@ module tb_host;
       automatic wqe_t p = sq_posted[q].pop_front();
       if (p.idx != w.idx) $error("model: send %0d completed ahead of %0d", w.idx, p.idx);
       if (w.len > 32'h0100_0000) r.lenerr_mask[w.idx%SLOTS] = 1'b1;
-      if (sq_bad[q] || w.idx == send_fail_idx[q] || w.idx == send_rewrite_idx[q])
-        sq_noted[q] = 1'b1;
+      if (w.idx == send_rewrite_idx[q]) sq_noted[q] = 1'b1;
       expect_send(q, w, (w.len > 32'h0100_0000) ? ST_LENERR_I : ST_OK_I);
       r.upto_idx = idx_t'(w.idx + 1);
     end
@@ -1862,9 +1865,10 @@ module tb_host;
            delivered[q].size(), fetched_rq[q].size(), sends, recvs);
   endtask
 
-  // A failed wr_id read of the completion writer drains the QP, and so does a failed
-  // completion write, whose entry is written again. Either completion carries the error, so
-  // the drain writes FLUSHED for the other entries.
+  // A drain reads wr_id back from the ring, and a failed read leaves the entry's status as the
+  // drain gave it, so the QP has no second error completion. A failed completion write drains
+  // the QP, and its entry is written again with DMA_ERROR, so the drain writes FLUSHED for the
+  // other entries.
   task automatic test_cmpl_error();
     int q = 25;
     int r = 26;
@@ -1875,13 +1879,17 @@ module tb_host;
     post_send(q, 6);
     post_recv(q, 3);
     wait_fetched(q, 6, 3);
-    // The line of send entries 2 and 3 fails once
+    // The line of send entries 2 and 3 fails once; the completions of 0 and 1 read nothing
     mem.add_bad(sq_base[q] + 128, sq_base[q] + 256, 1'b1);
     send_fail_idx[q] = 2;
-    qp_cause[q] = ST_DMA_I;
+    send_done(q, 2);
+    repeat (200) @(posedge clk);
+    poll_all();
+    if (mem.bad_bursts != bursts) $error("a send completion outside a drain read the ring");
+    qp_cause[q] = ST_RETRY_I;
+    fatal_req.push_back(q);
     qp_state[q] = Q_DRAINING;
-    send_done(q, 4);
-    wait_state(q, Q_ERROR, ST_DMA_I);
+    wait_state(q, Q_ERROR, ST_RETRY_I);
     send_done_pct = 20;
     rcq_pct = 20;
     poll_until_done();
@@ -1945,7 +1953,7 @@ module tb_host;
         2: begin
           sq_bad[q] = 1'b1;
           mem.add_bad(sq_base[q], sq_base[q] + (64 << sq_log[q]));
-          send_done(q, 3);
+          repeat (3) pulses.push_back(q);
         end
         default: begin
           sq_bad[q] = 1'b1;

@@ -11,7 +11,7 @@ include $(SYNTH_CONFIG)
 include $(PLATFORM_DIR)/config.mk
 export NUM_CORES ?= $(shell nproc)
 
-NETLIST := $(SYNTH_DIR)/$(DESIGN_NAME).v
+NETLIST ?= $(SYNTH_DIR)/$(DESIGN_NAME).v
 STAGES := $(SYNTH_DIR)/stages
 INPUTS := $(EQCHECK_DIR)/in
 

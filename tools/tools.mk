@@ -22,18 +22,35 @@ SYNTH_RUN = $(MAKE) --no-print-directory -f tools/synth.mk SYNTH_DIR=$(BUILD)/sy
 SYNTH_LAYOUT_RUN = $(MAKE) --no-print-directory -f tools/synth.mk SYNTH_CONFIG=syn/layout.mk \
   SYNTH_DIR=$(BUILD)/synth-layout SYNTH_STAGES=$(BUILD)/synth-layout/stages synth
 
+# The same for one unit top of the layout configuration: $(1) is the unit
+UNIT_DIR = $(BUILD)/units/$(1)
+SYNTH_UNIT_RUN = $(MAKE) --no-print-directory -f tools/synth.mk SYNTH_CONFIG=syn/layout.mk UNIT=$(1) \
+  SYNTH_DIR=$(call UNIT_DIR,$(1))/synth SYNTH_STAGES=$(call UNIT_DIR,$(1))/synth/stages synth
+
 # Equivalence of the 256-QP netlist with its RTL, from the stages of SYNTH_LAYOUT_RUN
 EQUIV_RUN = $(MAKE) --no-print-directory -f tools/eqcheck.mk SYNTH_CONFIG=syn/layout.mk \
   SYNTH_DIR=$(BUILD)/synth-layout EQCHECK_DIR=$(BUILD)/eqcheck eqcheck
 
+# Equivalence of one unit's routed netlist with its RTL, from the stages of SYNTH_UNIT_RUN
+EQUIV_UNIT_RUN = $(MAKE) --no-print-directory -f tools/eqcheck.mk SYNTH_CONFIG=syn/layout.mk UNIT=$(1) \
+  SYNTH_DIR=$(call UNIT_DIR,$(1))/synth NETLIST=$(call PNR_UNIT_RESULTS,$(1))/6_final.v \
+  EQCHECK_DIR=$(call UNIT_DIR,$(1))/eqcheck eqcheck
+
+# The same on one unit's synthesized netlist, for a unit that has not been routed
+EQUIV_UNIT_SYNTH_RUN = $(MAKE) --no-print-directory -f tools/eqcheck.mk SYNTH_CONFIG=syn/layout.mk UNIT=$(1) \
+  SYNTH_DIR=$(call UNIT_DIR,$(1))/synth EQCHECK_DIR=$(call UNIT_DIR,$(1))/eqcheck_synth eqcheck
+
 # Gate-level simulation: cell models without their timing
 SIM_GATE_OPT := -nospecify
 
-# Layout of the 256-QP netlist by the OpenROAD flow with the router in place of openroad.
+# Layout of one unit's 256-QP netlist by the OpenROAD flow with the router in place of openroad.
 # The first call copies the netlist in; -o then keeps later calls from redoing every stage.
-PNR_WORK = $(abspath $(BUILD)/pnr)
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout.mk) \
-  WORK_HOME=$(PNR_WORK) OPENROAD_EXE=$(shell command -v laypnr) \
-  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/synth-layout/nv_toe_layout.v)
-PNR_RESULTS = $(PNR_WORK)/results/asap7/nv_toe_layout/base
-PNR_RUN = $(PNR_FLOW) synth && $(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
+PNR_UNIT_WORK = $(abspath $(call UNIT_DIR,$(1))/pnr)
+PNR_UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout.mk) \
+  UNIT=$(1) WORK_HOME=$(call PNR_UNIT_WORK,$(1)) OPENROAD_EXE=$(shell command -v laypnr) \
+  SYNTH_NETLIST_FILES=$(abspath $(call UNIT_DIR,$(1))/synth/nv_$(1)_layout.v)
+PNR_UNIT_RESULTS = $(call PNR_UNIT_WORK,$(1))/results/asap7/nv_$(1)_layout/base
+PNR_UNIT_REPORTS = $(call PNR_UNIT_WORK,$(1))/reports/asap7/nv_$(1)_layout/base
+PNR_UNIT_LOGS = $(call PNR_UNIT_WORK,$(1))/logs/asap7/nv_$(1)_layout/base
+PNR_UNIT_RUN = $(call PNR_UNIT_FLOW,$(1)) synth && $(call PNR_UNIT_FLOW,$(1)) \
+  -o $(call PNR_UNIT_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_UNIT_RESULTS,$(1))/1_2_yosys.sdc finish

@@ -11,7 +11,7 @@ export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT SIM_R
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
 SLANG := slang --quiet
 
-.PHONY: all ci lint test test-unit test-top elab synth synth-layout equiv gls pnr model formal mutants regs coverage clean
+.PHONY: all ci lint test test-unit test-top elab synth synth-layout synth-units equiv equiv-layout gls pnr model formal mutants regs coverage clean
 
 all: lint test elab
 
@@ -23,7 +23,7 @@ lint:
 	$(VERILATOR_LINT) -f $(RTL_F) --top-module $(TOP)
 	$(VERILATOR_LINT) -f $(LAYOUT_F) --top-module nv_toe_layout
 	$(SLANG) -f $(RTL_F) --top $(TOP)
-	$(SLANG) -f $(LAYOUT_F) --top nv_toe_layout
+	$(SLANG) -f $(LAYOUT_F) $(addprefix --top ,nv_toe_layout $(LAYOUT_UNITS:%=nv_%_layout))
 	python3 scripts/gen_regs.py --check
 
 # SIMULATION
@@ -49,8 +49,32 @@ synth:
 synth-layout:
 	$(SYNTH_LAYOUT_RUN)
 
+# Unit tops of the layout configuration, each synthesized and laid out on its own
+LAYOUT_UNITS := pkt_gen pipeline event_buffer scheduler timer rx_parser rx_placement host_if
+
+synth-units: $(addprefix synth-unit-,$(LAYOUT_UNITS))
+
+synth-unit-%:
+	$(call SYNTH_UNIT_RUN,$*)
+
 # EQUIVALENCE (outside CI)
+# Each unit's routed netlist against its RTL; every unit is run and any failure fails the target.
 equiv:
+	@failed=; for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-unit-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "equiv FAIL:$$failed"; exit 1; fi; echo "equiv: every unit passed"
+
+equiv-unit-%:
+	test -s $(call PNR_UNIT_RESULTS,$*)/6_final.v
+	$(call EQUIV_UNIT_RUN,$*)
+
+# One unit's synthesized netlist against its RTL
+equiv-synth-unit-%:
+	$(call EQUIV_UNIT_SYNTH_RUN,$*)
+
+# Whole engine against its RTL, from the netlist of synth-layout
+equiv-layout:
 	$(EQUIV_RUN)
 
 # GATE-LEVEL SIMULATION (outside CI)
@@ -68,12 +92,24 @@ gls:
 	  --top-list dv/gls_tests.list --top tb_top --top-files $(RTL_F) $(BUILD)/gls/netlist.f
 
 # LAYOUT (outside CI)
-# The 256-QP netlist of synth-layout through the OpenROAD flow, at the slow and fast corners.
+# Every unit top through synthesis and the OpenROAD flow at the slow and fast corners, then the
+# check of routing, router DRC and slack. Every unit is run and any failure fails the target.
 pnr:
-	test -s $(BUILD)/synth-layout/nv_toe_layout.v
-	$(PNR_RUN)
-	python3 scripts/pnr_check.py --corners WC BC \
-	  --reports $(PNR_WORK)/reports/asap7/nv_toe_layout/base --logs $(PNR_WORK)/logs/asap7/nv_toe_layout/base
+	@failed=; for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr FAIL:$$failed"; exit 1; fi; echo "pnr: every unit passed"
+
+pnr-unit-%:
+	mkdir -p $(call UNIT_DIR,$*) && date +%s > $(call UNIT_DIR,$*)/pnr_start
+	rm -f $(call PNR_UNIT_REPORTS,$*)/6_layout_checks.rpt $(call PNR_UNIT_LOGS,$*)/5_2_route.json \
+	  $(call PNR_UNIT_RESULTS,$*)/6_final.v
+	$(call SYNTH_UNIT_RUN,$*)
+	$(call PNR_UNIT_RUN,$*)
+	echo "wall $$(( $$(date +%s) - $$(cat $(call UNIT_DIR,$*)/pnr_start) )) s" > $(call UNIT_DIR,$*)/pnr_time.txt
+	python3 scripts/pnr_check.py --corners WC BC --reports $(call PNR_UNIT_REPORTS,$*) \
+	  --logs $(call PNR_UNIT_LOGS,$*) > $(call UNIT_DIR,$*)/pnr_check.txt; \
+	  status=$$?; cat $(call UNIT_DIR,$*)/pnr_check.txt $(call UNIT_DIR,$*)/pnr_time.txt; exit $$status
 
 # PROTOCOL MODELS (outside CI)
 model:

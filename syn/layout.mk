@@ -1,8 +1,13 @@
-# 256-QP layout top on ASAP7, in the variables of OpenROAD-flow-scripts
+# 256-QP layout tops on ASAP7, in the variables of OpenROAD-flow-scripts
+# UNIT names one unit top (nv_UNIT_layout), built from the layout configuration through its
+# wrapper; without it the whole engine (nv_toe_layout) is taken.
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
-export DESIGN_NAME = nv_toe_layout
-export DESIGN_NICKNAME = nv_toe_layout
+UNIT ?=
+LAYOUT_TOP = $(if $(UNIT),nv_$(UNIT)_layout,nv_toe_layout)
+
+export DESIGN_NAME = $(LAYOUT_TOP)
+export DESIGN_NICKNAME = $(LAYOUT_TOP)
 
 export VERILOG_FILES = $(addprefix $(NV_ROOT)/,$(shell grep -v '^syn/models/' $(NV_ROOT)/rtl/nv_toe.f) \
   $(shell grep -v '^-f ' $(NV_ROOT)/rtl/nv_toe_layout.f))
@@ -17,8 +22,7 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
-# The clock is still missed by several hundred ps, where incremental repair after global
-# routing can leave the detailed router stuck (DRT-9419), so that repair is skipped.
-export SKIP_INCREMENTAL_REPAIR = 1
+# Hold repair margin (ps)
+export HOLD_SLACK_MARGIN = 20
 
 export POST_FINAL_REPORT_TCL = $(NV_ROOT)/syn/layout_checks.tcl

@@ -1,0 +1,76 @@
+// Packet generator at the layout size of the configuration
+module nv_pkt_gen_layout
+  import nv_pkg::*;
+(
+  input  logic              clk,
+  input  logic              rst_n,
+  input  nv_csr_cfg_t       csr,
+  output logic              init_done,
+  input  logic              instr_valid,
+  output logic              instr_ready,
+  input  nv_gen_instr_t     instr,
+  input  logic              sq_fill_valid,
+  input  nv_sq_fill_t       sq_fill,
+  input  logic              tmpl_wr_valid,
+  input  nv_tmpl_wr_t       tmpl_wr,
+  input  logic              txn_rd_valid,
+  input  qpn_t              txn_rd_qpn,
+  output psn_t              txn_rd_psn,
+  output logic              ar_valid,
+  input  logic              ar_ready,
+  output nv_axi_a_t         ar,
+  input  logic              r_valid,
+  output logic              r_ready,
+  input  nv_axi_r_t         r,
+  output logic              tx_tvalid,
+  input  logic              tx_tready,
+  output logic [DATA_W-1:0] tx_tdata,
+  output logic [KEEP_W-1:0] tx_tkeep,
+  output logic              tx_tlast,
+  output logic              flush_done_valid,
+  output qpn_t              flush_done_qpn,
+  output logic              dma_err_valid,
+  output nv_dma_err_t       dma_err,
+  input  logic              fence_req,
+  output logic              fence_done,
+  output nv_cnt_vec_t       cnt_inc
+);
+
+  nv_pkt_gen #(
+    .CFG(NV_CFG_LAYOUT)
+  ) u_pkt_gen (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .csr             (csr),
+      .init_done       (init_done),
+      .instr_valid     (instr_valid),
+      .instr_ready     (instr_ready),
+      .instr           (instr),
+      .sq_fill_valid   (sq_fill_valid),
+      .sq_fill         (sq_fill),
+      .tmpl_wr_valid   (tmpl_wr_valid),
+      .tmpl_wr         (tmpl_wr),
+      .txn_rd_valid    (txn_rd_valid),
+      .txn_rd_qpn      (txn_rd_qpn),
+      .txn_rd_psn      (txn_rd_psn),
+      .ar_valid        (ar_valid),
+      .ar_ready        (ar_ready),
+      .ar              (ar),
+      .r_valid         (r_valid),
+      .r_ready         (r_ready),
+      .r               (r),
+      .tx_tvalid       (tx_tvalid),
+      .tx_tready       (tx_tready),
+      .tx_tdata        (tx_tdata),
+      .tx_tkeep        (tx_tkeep),
+      .tx_tlast        (tx_tlast),
+      .flush_done_valid(flush_done_valid),
+      .flush_done_qpn  (flush_done_qpn),
+      .dma_err_valid   (dma_err_valid),
+      .dma_err         (dma_err),
+      .fence_req       (fence_req),
+      .fence_done      (fence_done),
+      .cnt_inc         (cnt_inc)
+  );
+
+endmodule

@@ -1,0 +1,76 @@
+// Receive placement at the layout size of the configuration
+module nv_rx_placement_layout
+  import nv_pkg::*;
+(
+  input  logic         clk,
+  input  logic         rst_n,
+  input  nv_csr_cfg_t  csr,
+  output logic         init_done,
+  input  logic         pkt_valid,
+  output logic         pkt_ready,
+  input  nv_rx_pkt_t   pkt,
+  input  logic         beat_valid,
+  output logic         beat_ready,
+  input  nv_rx_beat_t  beat,
+  input  logic         rcv_init_valid,
+  input  nv_rcv_init_t rcv_init,
+  input  logic         rq_fill_valid,
+  input  nv_rq_fill_t  rq_fill,
+  output logic         rx_ev_valid,
+  input  logic         rx_ev_ready,
+  output nv_rx_event_t rx_ev,
+  output logic         rcq_req_valid,
+  input  logic         rcq_req_ready,
+  output nv_rcq_req_t  rcq_req,
+  output logic         aw_valid,
+  input  logic         aw_ready,
+  output nv_axi_a_t    aw,
+  output logic         w_valid,
+  input  logic         w_ready,
+  output nv_axi_w_t    w,
+  input  logic         b_valid,
+  output logic         b_ready,
+  input  nv_axi_b_t    b,
+  input  logic         fence_req,
+  output logic         fence_done,
+  output nv_cnt_vec_t  cnt_inc
+);
+
+  nv_rx_placement #(
+    .CFG(NV_CFG_LAYOUT)
+  ) u_rx_placement (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr           (csr),
+      .init_done     (init_done),
+      .pkt_valid     (pkt_valid),
+      .pkt_ready     (pkt_ready),
+      .pkt           (pkt),
+      .beat_valid    (beat_valid),
+      .beat_ready    (beat_ready),
+      .beat          (beat),
+      .rcv_init_valid(rcv_init_valid),
+      .rcv_init      (rcv_init),
+      .rq_fill_valid (rq_fill_valid),
+      .rq_fill       (rq_fill),
+      .rx_ev_valid   (rx_ev_valid),
+      .rx_ev_ready   (rx_ev_ready),
+      .rx_ev         (rx_ev),
+      .rcq_req_valid (rcq_req_valid),
+      .rcq_req_ready (rcq_req_ready),
+      .rcq_req       (rcq_req),
+      .aw_valid      (aw_valid),
+      .aw_ready      (aw_ready),
+      .aw            (aw),
+      .w_valid       (w_valid),
+      .w_ready       (w_ready),
+      .w             (w),
+      .b_valid       (b_valid),
+      .b_ready       (b_ready),
+      .b             (b),
+      .fence_req     (fence_req),
+      .fence_done    (fence_done),
+      .cnt_inc       (cnt_inc)
+  );
+
+endmodule

@@ -512,11 +512,11 @@ package nv_tb_directed_pkg;
       check_packet_count = 0;
       for (int i = 0; i < 8; i++) begin
         open_pair(100 + i, 200 + i, 12, $urandom, $urandom);
-        open_pair(300 + i, 400 + i, 12, $urandom, $urandom);
-        filter.dead[0][400 + i] = 1;
-        filter.dead[1][300 + i] = 1;
-        model.expect_drain(0, 300 + i, ST_RETRY_EXCEEDED);
-        model.expect_drain(1, 400 + i, ST_RETRY_EXCEEDED);
+        open_pair(qp_number(300 + i), qp_number(400 + i), 12, $urandom, $urandom);
+        filter.dead[0][qp_number(400 + i)] = 1;
+        filter.dead[1][qp_number(300 + i)] = 1;
+        model.expect_drain(0, qp_number(300 + i), ST_RETRY_EXCEEDED);
+        model.expect_drain(1, qp_number(400 + i), ST_RETRY_EXCEEDED);
       end
       set_filter(filter);
       for (int m = 0; m < 8; m++)
@@ -524,8 +524,8 @@ package nv_tb_directed_pkg;
           recv(1, 200 + i, 65536);
           recv(0, 100 + i, 65536);
           if (m < 2) begin
-            recv(1, 400 + i, 16384);
-            recv(0, 300 + i, 16384);
+            recv(1, qp_number(400 + i), 16384);
+            recv(0, qp_number(300 + i), 16384);
           end
         end
       settle();
@@ -535,8 +535,8 @@ package nv_tb_directed_pkg;
           send(0, 100 + i, 65536);
           send(1, 200 + i, 65536);
           if (m < 2) begin
-            send(0, 300 + i, 16384);
-            send(1, 400 + i, 16384);
+            send(0, qp_number(300 + i), 16384);
+            send(1, qp_number(400 + i), 16384);
           end
         end
 
@@ -550,10 +550,10 @@ package nv_tb_directed_pkg;
       bound = 2 * (8 * 8 * 65536 / LINE_BYTES) + 10000;
       wait_idle("peer_down");
       for (int i = 0; i < 8; i++) begin
-        wait_qp_state(0, 300 + i, QP_STATE_ERROR);
-        wait_qp_state(1, 400 + i, QP_STATE_ERROR);
-        expect_qp_state(0, 300 + i, QP_STATE_ERROR, ST_RETRY_EXCEEDED);
-        expect_qp_state(1, 400 + i, QP_STATE_ERROR, ST_RETRY_EXCEEDED);
+        wait_qp_state(0, qp_number(300 + i), QP_STATE_ERROR);
+        wait_qp_state(1, qp_number(400 + i), QP_STATE_ERROR);
+        expect_qp_state(0, qp_number(300 + i), QP_STATE_ERROR, ST_RETRY_EXCEEDED);
+        expect_qp_state(1, qp_number(400 + i), QP_STATE_ERROR, ST_RETRY_EXCEEDED);
       end
       filter.down = 0;
       healthy_lost = links[0].lost + links[1].lost - filter.dropped_data;

@@ -710,7 +710,7 @@ package nv_tb_errors_pkg;
                              map[i].reset));
       end
       for (int k = 0; k < 16; k++) begin
-        int qpn = k == 0 ? 0 : k == 1 ? 4095 : $urandom % 4096;
+        int qpn = k == 0 ? 0 : k == 1 ? qp_count - 1 : $urandom % qp_count;
         int cq = k == 0 ? 0 : k == 1 ? 255 : $urandom % 256;
         hosts[e].reg_write(REG_QP_STAT_SEL, qpn);
         hosts[e].reg_read(REG_QP_STAT, value);
@@ -1136,8 +1136,9 @@ package nv_tb_errors_pkg;
       check_reset_values(1, "random_start", 1);
       host_cq_setup(0, 0, 8);
       host_cq_setup(1, 0, 8);
-      for (int i = 0; i < 4; i++) open_pair(i * 1000 + 7, 4095 - i * 999, rand_range(8, 12), $urandom, $urandom);
-      for (int i = 0; i < 4; i++) exchange(i * 1000 + 7, 4095 - i * 999, 2, rand_range(0, 20000));
+      for (int i = 0; i < 4; i++)
+        open_pair(qp_number(i * 1000 + 7), qp_number(4095 - i * 999), rand_range(8, 12), $urandom, $urandom);
+      for (int i = 0; i < 4; i++) exchange(qp_number(i * 1000 + 7), qp_number(4095 - i * 999), 2, rand_range(0, 20000));
       wait_idle("random_start");
     endtask
 

@@ -90,6 +90,29 @@ package nv_tb_recovery_pkg;
     endfunction
   endclass
 
+  // Drops the first transmission of every data PSN to the listed QPs of
+  // engine B, besides the flood filter's own work
+  class nv_tb_burst_loss_filter extends nv_tb_flood_filter;
+    bit lossy[int];
+    int sent[int][int];
+    int dropped;
+    int resent;
+
+    virtual function int judge(int src, const ref byte unsigned bytes[$], input bit is_data, input bit is_ack,
+                               input int dest_qpn, input int psn);
+      if (src == 0 && is_data && lossy.exists(dest_qpn)) begin
+        sent[dest_qpn][psn] = sent.exists(dest_qpn) && sent[dest_qpn].exists(psn) ? sent[dest_qpn][psn] + 1 : 1;
+        if (sent[dest_qpn][psn] == 1) begin
+          dropped++;
+          return LINK_DROP;
+        end
+        resent++;
+        return LINK_PASS;
+      end
+      return super.judge(src, bytes, is_data, is_ack, dest_qpn, psn);
+    endfunction
+  endclass
+
   // Passes the first `passed` data frames A to B of one QP and drops every
   // later one. Raises engine A's memory latency at the first drop, and keeps
   // the time of the last frame A sent for the QP.
@@ -170,7 +193,7 @@ package nv_tb_recovery_pkg;
         "timeout_ack_race": begin
           timer_defaults(16, 32);
         end
-        "timer_full_buffer", "skipped_complete": begin
+        "timer_full_buffer", "timer_burst_full_buffer", "skipped_complete": begin
           timer_defaults(64, 64);
         end
         "retry_in_flight": begin
@@ -538,6 +561,71 @@ package nv_tb_recovery_pkg;
       check_event_balance = 1;
     endtask
 
+    // TIMER BURST INTO A FULL EVENT BUFFER
+    // Sixteen QPs of engine A lose the first packet of a message posted while
+    // the replay holds the buffer at its reserve, so their expiries meet the
+    // credited ACK events that trickle in as entries free up. Every loss must
+    // be resent during the replay, and no timer event may wait for an entry.
+    task test_timer_burst_full_buffer();
+      nv_tb_burst_loss_filter filter = new;
+      int qps = 16;
+      bit full;
+      int unsigned refused_at_post;
+      int unsigned refused_at_resend;
+      int unsigned waited_full;
+      longint unsigned post_cycle;
+      longint unsigned resend_cycles;
+      int resent_in_flood;
+      int rto_cycles = timeout_base * timer_div;
+      set_qp_cap(0, 65535);
+      host_cq_setup(0, 0, 8);
+      host_cq_setup(1, 0, 8);
+      open_pair(40, 41, 12, 24'h001000, 24'h002000);
+      for (int i = 0; i < qps; i++) begin
+        open_pair(100 + i, 200 + i, 10, $urandom, $urandom);
+        filter.lossy[200 + i] = 1;
+      end
+      filter.ack_qpn = 40;
+      set_filter(filter);
+      recv(1, 41, 4096);
+      for (int i = 0; i < qps; i++) recv(1, 200 + i, 1000);
+      settle();
+      send(0, 40, 4096);
+      wait_qp_idle(0, 40);
+      wait_qp_idle(1, 41);
+
+      start_flood(filter, 60000, full);
+      if (full) begin
+        read_counter(0, "RX_NO_CREDIT", refused_at_post);
+        post_cycle = cycle;
+        for (int i = 0; i < qps; i++) send(0, 100 + i, 1000);
+        while (filter.resent < qps && cycle < post_cycle + 4 * rto_cycles) @(tick);
+        resent_in_flood = filter.resent;
+        resend_cycles = cycle - post_cycle;
+        read_counter(0, "RX_NO_CREDIT", refused_at_resend);
+      end
+      flood_on = 0;
+      wait_idle("timer_burst_full_buffer");
+      wait_events_drained(0, 300000);
+      read_counter(0, "EV_WAIT_FULL", waited_full);
+      $display("figure: timer_burst_full_buffer %0d ACKs replayed, %0d of %0d lost packets resent within %0d cycles of the posts (timeout %0d cycles); RX_NO_CREDIT %0d at the posts, %0d at the last resend; EV_WAIT_FULL %0d",
+               flood_frames, resent_in_flood, filter.dropped, resend_cycles, rto_cycles, refused_at_post,
+               refused_at_resend, waited_full);
+      if (full) begin
+        if (filter.dropped != qps)
+          tb_error($sformatf("timer_burst_full_buffer: %0d packets dropped, not %0d", filter.dropped, qps));
+        if (resent_in_flood < qps)
+          tb_error($sformatf("timer_burst_full_buffer: %0d of %0d lost packets resent while the buffer was full",
+                             resent_in_flood, qps));
+        if (refused_at_resend <= refused_at_post)
+          tb_error("timer_burst_full_buffer: no credit was refused during the expiries, the case was not reached");
+      end
+      if (waited_full != 0)
+        tb_error($sformatf("timer_burst_full_buffer: EV_WAIT_FULL is %0d, the reserve should take every timer event",
+                           waited_full));
+      check_event_balance = 1;
+    endtask
+
     // SKIPPED RX_COMPLETE
     // Counterexample of the protocol model: the RX_COMPLETE that carries the
     // last confirmed count is skipped for want of an entry. Engine A's writes
@@ -853,6 +941,7 @@ package nv_tb_recovery_pkg;
         "timeout_ack_race":  test_timeout_ack_race();
         "late_duplicate":    test_late_duplicate();
         "timer_full_buffer": test_timer_full_buffer();
+        "timer_burst_full_buffer": test_timer_burst_full_buffer();
         "skipped_complete":  test_skipped_complete();
         "retry_in_flight":   test_retry_in_flight();
         "burst_full_window": test_burst_full_window();

@@ -248,7 +248,8 @@ package nv_tb_scale_pkg;
       int batch = 4;
       nv_tb_rate_filter filter = new;
       int interval = 4;
-      int big_a = 1;
+      // Past the small QPs of A, which fold onto 0 to 7 at 256 QPs
+      int big_a = 200 + small_qps <= qp_count ? 1 : qp_number(200 + small_qps);
       int big_b = 2;
       longint unsigned total = 16 * 65536;
       longint unsigned start;
@@ -261,9 +262,10 @@ package nv_tb_scale_pkg;
       host_cq_setup(0, 0, 15);
       host_cq_setup(1, 0, 15);
       open_pair(big_a, big_b, 12, $urandom, $urandom, 0, 0, 5);
-      for (int i = 0; i < small_qps; i++) open_pair(200 + i, 300 + i, 12, $urandom, $urandom, 0, 0, 9);
+      for (int i = 0; i < small_qps; i++)
+        open_pair(qp_number(200 + i), qp_number(300 + i), 12, $urandom, $urandom, 0, 0, 9);
       for (int m = 0; m < 16; m++) recv(1, big_b, 65536);
-      for (int i = 0; i < small_qps; i++) post_recvs(0, 200 + i, 2 * batch, 64);
+      for (int i = 0; i < small_qps; i++) post_recvs(0, qp_number(200 + i), 2 * batch, 64);
       settle();
 
       // The small messages run until the big QP has passed its 90% mark
@@ -274,8 +276,8 @@ package nv_tb_scale_pkg;
           int round = 0;
           while (!filter.progress.ended && round < 400) begin
             for (int i = 0; i < small_qps; i++) begin
-              post_recvs(0, 200 + i, batch, 64);
-              post_sends(1, 300 + i, batch, 0, 64);
+              post_recvs(0, qp_number(200 + i), batch, 64);
+              post_sends(1, qp_number(300 + i), batch, 0, 64);
               posted += batch;
               while (cycle < start + posted * interval) @(tick);
             end
@@ -283,7 +285,7 @@ package nv_tb_scale_pkg;
           end
 
           // Sends for the receive entries posted ahead
-          for (int i = 0; i < small_qps; i++) post_sends(1, 300 + i, 2 * batch, 0, 64);
+          for (int i = 0; i < small_qps; i++) post_sends(1, qp_number(300 + i), 2 * batch, 0, 64);
         end
       join
       wait_idle("data_under_acks");
@@ -364,59 +366,60 @@ package nv_tb_scale_pkg;
       host_cq_setup(0, 0, 11);
       host_cq_setup(1, 0, 11);
       for (int i = 0; i < group; i++) begin
-        open_pair(400 + i, 500 + i, 12, $urandom, $urandom, 0, 0, 4);
-        open_pair(600 + i, 700 + i, 10, $urandom, $urandom, 0, 0, 4);
+        open_pair(qp_number(400 + i), qp_number(500 + i), 12, $urandom, $urandom, 0, 0, 4);
+        open_pair(qp_number(600 + i), qp_number(700 + i), 10, $urandom, $urandom, 0, 0, 4);
       end
 
       // Read group: A sends, its first message's first line fails
       // Write group: B sends, A's first receive buffer's first line fails
       for (int i = 0; i < group; i++) begin
-        for (int m = 0; m < 3; m++) recv(1, 500 + i, 8192);
-        recv(0, 400 + i, 8192);
-        recv_at(0, 600 + i, 4096, addr);
+        for (int m = 0; m < 3; m++) recv(1, qp_number(500 + i), 8192);
+        recv(0, qp_number(400 + i), 8192);
+        recv_at(0, qp_number(600 + i), 4096, addr);
         get_store(0).add_error_range(addr & ~64'h7F, (addr & ~64'h7F) + LINE_BYTES, 1, 0);
-        for (int m = 1; m < 3; m++) recv(0, 600 + i, 4096);
-        recv(1, 700 + i, 4096);
-        model.expect_drain(0, 400 + i, ST_DMA_ERROR);
-        model.expect_drain(0, 600 + i, ST_DMA_ERROR);
-        model.expect_drain(1, 700 + i, ST_RETRY_EXCEEDED);
+        for (int m = 1; m < 3; m++) recv(0, qp_number(600 + i), 4096);
+        recv(1, qp_number(700 + i), 4096);
+        model.expect_drain(0, qp_number(400 + i), ST_DMA_ERROR);
+        model.expect_drain(0, qp_number(600 + i), ST_DMA_ERROR);
+        model.expect_drain(1, qp_number(700 + i), ST_RETRY_EXCEEDED);
       end
       settle();
       // One doorbell a QP, since doorbells after the drain starts are ignored
       for (int i = 0; i < group; i++) begin
+        int qpn = qp_number(400 + i);
         hosts[0].lock();
         for (int m = 0; m < 3; m++) begin
-          longint unsigned wr_id = {8'(0), 24'(400 + i), 32'(wr_id_serial++)};
+          longint unsigned wr_id = {8'(0), 24'(qpn), 32'(wr_id_serial++)};
           addr = get_store(0).alloc(8192, 128, $urandom % 128);
           if (m == 0) get_store(0).add_error_range(addr & ~64'h7F, (addr & ~64'h7F) + LINE_BYTES, 0, -1);
-          hosts[0].write_send_entry(400 + i, wr_id, addr, 8192);
+          hosts[0].write_send_entry(qpn, wr_id, addr, 8192);
         end
-        hosts[0].reg_write(REG_SQ_DOORBELL, {4'd0, 12'(400 + i), 16'(hosts[0].rings[400 + i].sq_producer)});
+        hosts[0].reg_write(REG_SQ_DOORBELL, {4'd0, 12'(qpn), 16'(hosts[0].rings[qpn].sq_producer)});
         hosts[0].unlock();
       end
       for (int m = 0; m < 3; m++)
-        for (int i = 0; i < group; i++) send(1, 700 + i, 4096);
+        for (int i = 0; i < group; i++) send(1, qp_number(700 + i), 4096);
 
       // Every failing QP of A in error, then the readers' peers reset
       for (int i = 0; i < group; i++) begin
-        wait_qp_state(0, 400 + i, QP_STATE_ERROR);
-        wait_qp_state(0, 600 + i, QP_STATE_ERROR);
+        wait_qp_state(0, qp_number(400 + i), QP_STATE_ERROR);
+        wait_qp_state(0, qp_number(600 + i), QP_STATE_ERROR);
       end
-      for (int i = 0; i < group; i++) host_qp_reset(1, 500 + i);
+      for (int i = 0; i < group; i++) host_qp_reset(1, qp_number(500 + i));
       wait_idle("error_burst");
       for (int i = 0; i < group; i++) begin
-        wait_qp_state(1, 500 + i, QP_STATE_RESET);
-        wait_qp_state(1, 700 + i, QP_STATE_ERROR);
-        expect_qp_state(0, 400 + i, QP_STATE_ERROR, ST_DMA_ERROR);
-        expect_qp_state(0, 600 + i, QP_STATE_ERROR, ST_DMA_ERROR);
-        expect_qp_state(1, 700 + i, QP_STATE_ERROR, ST_RETRY_EXCEEDED);
+        wait_qp_state(1, qp_number(500 + i), QP_STATE_RESET);
+        wait_qp_state(1, qp_number(700 + i), QP_STATE_ERROR);
+        expect_qp_state(0, qp_number(400 + i), QP_STATE_ERROR, ST_DMA_ERROR);
+        expect_qp_state(0, qp_number(600 + i), QP_STATE_ERROR, ST_DMA_ERROR);
+        expect_qp_state(1, qp_number(700 + i), QP_STATE_ERROR, ST_RETRY_EXCEEDED);
       end
       begin
         int errors[2];
         int flushed[2];
         for (int g = 0; g < 2; g++)
           for (int i = 0; i < group; i++) begin
-            nv_tb_qp qp = model.find(0, (g == 0 ? 400 : 600) + i);
+            nv_tb_qp qp = model.find(0, qp_number((g == 0 ? 400 : 600) + i));
             errors[g] += qp.status_count[ST_DMA_ERROR];
             flushed[g] += qp.status_count[ST_FLUSHED];
             if (qp.status_count[ST_DMA_ERROR] != 1)
@@ -426,6 +429,51 @@ package nv_tb_scale_pkg;
         $display("figure: error_burst 64 QPs of A drained: read group %0d DMA_ERROR and %0d FLUSHED, write group %0d DMA_ERROR and %0d FLUSHED; %0d read and %0d write bursts answered SLVERR",
                  errors[0], flushed[0], errors[1], flushed[1], get_store(0).rd_errors, get_store(0).wr_errors);
       end
+    endtask
+
+    // DRAINS AMID ERROR REPORTS
+    // Every payload read of 48 QPs of A answers SLVERR. The QPs turn to
+    // draining one after another while the reads still queued for the others
+    // keep reporting errors, so error reports meet the drain's own steps in
+    // the QP pipeline. Every QP drains with exactly one DMA_ERROR completion.
+    task test_drain_error_storm();
+      int group = 48;
+      int messages = 4;
+      int length = 16384;
+      axi_error_expected[0] = 1;
+      check_packet_count = 0;
+      host_cq_setup(0, 0, 11);
+      host_cq_setup(1, 0, 11);
+      for (int i = 0; i < group; i++) begin
+        open_pair(130 + i, 190 + i, 12, $urandom, $urandom, 0, 0, 4);
+        model.expect_drain(0, 130 + i, ST_DMA_ERROR);
+      end
+      settle();
+
+      // One doorbell a QP, since doorbells after the drain starts are ignored
+      for (int i = 0; i < group; i++) begin
+        hosts[0].lock();
+        for (int m = 0; m < messages; m++) begin
+          longint unsigned wr_id = {8'(0), 24'(130 + i), 32'(wr_id_serial++)};
+          longint unsigned addr = get_store(0).alloc(length, 128, $urandom % 128);
+          get_store(0).add_error_range(addr & ~64'h7F, addr + length, 0);
+          hosts[0].write_send_entry(130 + i, wr_id, addr, length);
+        end
+        hosts[0].reg_write(REG_SQ_DOORBELL, {4'd0, 12'(130 + i), 16'(hosts[0].rings[130 + i].sq_producer)});
+        hosts[0].unlock();
+      end
+
+      wait_idle("drain_error_storm");
+      for (int i = 0; i < group; i++) begin
+        nv_tb_qp qp = model.find(0, 130 + i);
+        wait_qp_state(0, 130 + i, QP_STATE_ERROR);
+        expect_qp_state(0, 130 + i, QP_STATE_ERROR, ST_DMA_ERROR);
+        if (qp.status_count[ST_DMA_ERROR] != 1)
+          tb_error($sformatf("drain_error_storm: engine 0 QP %0d wrote %0d DMA_ERROR completions, expected 1", qp.qpn,
+                             qp.status_count[ST_DMA_ERROR]));
+      end
+      $display("figure: drain_error_storm %0d QPs of A drained after %0d payload reads answered SLVERR",
+               group, get_store(0).rd_errors);
     endtask
 
     // A completion write of QP 5 on its own CQ answers SLVERR once. The QP
@@ -482,6 +530,7 @@ package nv_tb_scale_pkg;
         "retx_latency_5us":  test_retx_latency();
         "error_burst":       test_error_burst();
         "cq_write_error":    test_cq_write_error();
+        "drain_error_storm": test_drain_error_storm();
         default: super.run_test();
       endcase
     endtask

@@ -12,6 +12,9 @@ package nv_tb_tests_pkg;
   localparam logic [31:0] IP_B = 32'h0A00_0002;
   localparam logic [15:0] UDP_PORT = 16'h4E56;
 
+  // QPs of each engine, set by the testbench top
+  int qp_count = 4096;
+
   // Tests of two engines joined by the link, run by name
   class nv_tb_tests;
     string test_name = "one_message";
@@ -146,6 +149,11 @@ package nv_tb_tests_pkg;
       return lo + int'($urandom % (hi - lo + 1));
     endfunction
 
+    // A test's QP number folded into the engines' QP count, unchanged at 4,096 QPs
+    function int qp_number(int number);
+      return number % qp_count;
+    endfunction
+
     // TESTS
     task test_one_message();
       host_cq_setup(0, 0, 8);
@@ -160,17 +168,18 @@ package nv_tb_tests_pkg;
     endtask
 
     task test_msgs_in_flight();
+      int qpn_b = qp_number(300);
       host_cq_setup(0, 1, 8);
       host_cq_setup(1, 2, 8);
-      open_pair(17, 300, 12, 24'h000100, 24'h000200, 1, 2, 5);
+      open_pair(17, qpn_b, 12, 24'h000100, 24'h000200, 1, 2, 5);
       for (int i = 0; i < 16; i++) begin
-        recv(1, 300, 65536);
+        recv(1, qpn_b, 65536);
         recv(0, 17, 65536);
       end
       settle();
       for (int i = 0; i < 16; i++) begin
         send(0, 17, 65536);
-        send(1, 300, 65536);
+        send(1, qpn_b, 65536);
       end
       wait_idle("msgs_in_flight");
     endtask
@@ -190,8 +199,8 @@ package nv_tb_tests_pkg;
       for (int i = 0; i < 64; i++) begin
         int a;
         int b;
-        do a = $urandom % 4096; while (used_a.exists(a));
-        do b = $urandom % 4096; while (used_b.exists(b));
+        do a = $urandom % qp_count; while (used_a.exists(a));
+        do b = $urandom % qp_count; while (used_b.exists(b));
         used_a[a] = 1;
         used_b[b] = 1;
         qpn_a.push_back(a);
@@ -305,14 +314,16 @@ package nv_tb_tests_pkg;
     endtask
 
     task test_max_length();
+      int qpn_a = qp_number(1000);
+      int qpn_b = qp_number(2000);
       host_cq_setup(0, 0, 8);
       host_cq_setup(1, 0, 8);
-      open_pair(1000, 2000, 12, 24'h00A000, 24'h00B000);
-      recv(1, 2000, MAX_MSG_BYTES, 0);
-      recv(1, 2000, 4096);
+      open_pair(qpn_a, qpn_b, 12, 24'h00A000, 24'h00B000);
+      recv(1, qpn_b, MAX_MSG_BYTES, 0);
+      recv(1, qpn_b, 4096);
       settle();
-      send(0, 1000, MAX_MSG_BYTES, 3);
-      send(0, 1000, 4096);
+      send(0, qpn_a, MAX_MSG_BYTES, 3);
+      send(0, qpn_a, 4096);
       wait_idle("max_length");
     endtask
 
@@ -389,9 +400,9 @@ package nv_tb_tests_pkg;
       host_cq_setup(0, 0, 12);
       host_cq_setup(1, 0, 12);
       check_retx_ratio = 1;
-      for (int i = 0; i < qps; i++) open_pair(i, 2048 + i, 12, $urandom, $urandom);
+      for (int i = 0; i < qps; i++) open_pair(i, qp_number(2048 + i), 12, $urandom, $urandom);
       for (int m = 0; m < messages; m++)
-        for (int i = 0; i < qps; i++) recv(1, 2048 + i, 65536);
+        for (int i = 0; i < qps; i++) recv(1, qp_number(2048 + i), 65536);
       settle();
       for (int m = 0; m < messages; m++)
         for (int i = 0; i < qps; i++) send(0, i, 65536);

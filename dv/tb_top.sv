@@ -11,6 +11,9 @@ module tb_top #(
   localparam int ENGINES = 2;
   localparam nv_pkg::nv_cfg_t CFG = LAYOUT ? nv_pkg::NV_CFG_LAYOUT : nv_pkg::NV_CFG_DEFAULT;
 
+  // Tests fold their QP numbers into the engines' count
+  initial nv_tb_tests_pkg::qp_count = CFG.num_qp;
+
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;

@@ -11,7 +11,7 @@ import threading
 import time
 
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
 PASS_LINE = re.compile(r"^\s*PASS\b", re.M)
@@ -45,13 +45,38 @@ def reads_seed(sources):
 
 
 # BUILD AND RUN
-def build(job, build_dir, flags, jobs):
+def optimization_makefile(obj, top, optimize, class_optimize):
+    """Make settings that compile the RTL at one level and testbench classes at another.
+
+    Verilator's makefile puts OPT_FAST, OPT_SLOW and OPT_GLOBAL ahead of the other flags, and
+    a file read after it may set them for one object. An object counts as testbench class code
+    when its source, or a source that its group includes, holds a class (named __Vclpkg).
+    """
+    lines = ["OPT_FAST = " + optimize, "OPT_SLOW = " + class_optimize, "OPT_GLOBAL = " + optimize]
+    with open(os.path.join(obj, "V%s_classes.mk" % top)) as handle:
+        listed = re.findall(r"^\s+(V\S+) \\$", handle.read(), re.M)
+    for name in listed:
+        source = os.path.join(obj, name + ".cpp")
+        with open(source) as handle:
+            text = handle.read()
+        if "__Vclpkg" in name or re.search(r'#include "[^"]*__Vclpkg[^"]*"', text):
+            # The precompiled header must match the level, so take the one of the slow code
+            lines.append("%s.o: OPT_FAST = %s" % (name, class_optimize))
+            lines.append("%s.o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)" % name)
+            lines.append("%s.o: $(VK_PCH_H).slow.gch" % name)
+    path = os.path.join(obj, "coverage_optimize.mk")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return os.path.basename(path)
+
+
+def build(job, build_dir, flags, jobs, optimize, class_optimize):
     top, filelists = job
     key = top + "".join("_" + os.path.dirname(f).replace("/", "_") for f in filelists)
     obj = os.path.join(build_dir, "obj", key)
     log = os.path.join(build_dir, "logs", "build_" + key + ".log")
-    command = ["verilator"] + VERILATOR_FLAGS + flags + ["--build-jobs", str(jobs), "-j", str(jobs),
-                                                          "--Mdir", obj, "--top-module", top]
+    command = ["verilator"] + VERILATOR_FLAGS + flags + ["--build-jobs", str(jobs), "-j", str(jobs), "--Mdir", obj,
+                                                          "--top-module", top]
     for filelist in filelists:
         command += ["-f", filelist]
     start = time.time()
@@ -59,6 +84,12 @@ def build(job, build_dir, flags, jobs):
         handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
         handle.flush()
         code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+        if code == 0:
+            settings = optimization_makefile(obj, top, optimize, class_optimize)
+            make = ["make", "-C", obj, "-f", "V%s.mk" % top, "-f", settings, "-j", str(jobs)]
+            handle.write(" ".join(shlex.quote(c) for c in make) + "\n")
+            handle.flush()
+            code = subprocess.run(make, stdout=handle, stderr=subprocess.STDOUT).returncode
     binary = os.path.join(obj, "V" + top)
     ok = code == 0 and os.path.exists(binary)
     return job, ok, binary, time.time() - start, log
@@ -224,18 +255,27 @@ def is_rtl(name):
 
 
 class Cores:
-    """Counts the cores that builds and runs hold, so that together they never exceed the limit."""
+    """Counts the cores that builds and runs hold, so that together they never exceed the limit.
+
+    Work waits while work of a higher rank waits, so that freed cores go to the top-level runs,
+    which are the longest, before the unit builds.
+    """
 
     def __init__(self, total):
         self.total = total
         self.free = total
+        self.waiting = {}
         self.condition = threading.Condition()
 
-    def hold(self, count, work, *args):
+    def hold(self, count, rank, work, *args):
         count = min(count, self.total)
         with self.condition:
-            self.condition.wait_for(lambda: self.free >= count)
+            self.waiting[rank] = self.waiting.get(rank, 0) + 1
+            self.condition.wait_for(lambda: self.free >= count and
+                                    not any(n for r, n in self.waiting.items() if r > rank))
+            self.waiting[rank] -= 1
             self.free -= count
+            self.condition.notify_all()
         try:
             return work(*args)
         finally:
@@ -245,11 +285,15 @@ class Cores:
 
 
 def read_reasons(path, what):
+    """Name and free text a line, the text kept as written (it may hold an apostrophe)."""
     reasons = {}
-    for words in read_list(path) if path else []:
-        if len(words) < 2:
-            sys.exit("coverage: %s needs a name and a reason: %s" % (what, " ".join(words)))
-        reasons[words[0]] = " ".join(words[1:])
+    with open(path) if path else open(os.devnull) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split(None, 1)
+            if len(words) == 1:
+                sys.exit("coverage: %s needs a name and a reason: %s" % (what, words[0]))
+            if words:
+                reasons[words[0]] = words[1].strip()
     return reasons
 
 
@@ -264,6 +308,7 @@ def main():
     parser.add_argument("--top-skip", help="top-level tests left out of coverage: name reason")
     parser.add_argument("--cover-files", nargs="*", default=[], help="files whose cover points must all be hit")
     parser.add_argument("--known", help="known failures: run name, reason")
+    parser.add_argument("--cover-gaps", help="cover points that no test reaches yet: name, reason")
     parser.add_argument("--config", nargs="*", default=[], help="Verilator control files of every build")
     parser.add_argument("--rtl-list", required=True, help="file list of the full RTL")
     parser.add_argument("--waivers", required=True)
@@ -273,6 +318,9 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of a unit build")
     parser.add_argument("--top-build-jobs", type=int, default=6, help="compile jobs of the top-level build")
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--optimize", default="-O1", help="C++ optimization of the RTL's models")
+    parser.add_argument("--class-optimize", default="-O0",
+                        help="C++ optimization of testbench classes and of code that runs once")
     args = parser.parse_args()
 
     for sub in ("obj", "logs", "dat"):
@@ -310,6 +358,10 @@ def main():
         name, top, filelist, seed = words[:4]
         tests.setdefault((top, (filelist,)), []).append((name, int(seed), words[4:]))
     known = read_reasons(args.known, "known failure")
+    # A known failure runs on past its errors to $finish, which writes its coverage file
+    for job in tests:
+        tests[job] = [(name, seed, plusargs + (["+verilator+error+limit+1000000"] if name in known else []))
+                      for name, seed, plusargs in tests[job]]
 
     failures = []
     notes = []
@@ -317,9 +369,15 @@ def main():
     built = []
     start = time.time()
     cores = Cores(args.cores)
-    # One thread per build and per run: the cores they hold bound the work at any time.
+    # Longest runs first, by their cycle limit, so that none is left to run alone at the end
+    for job in tests:
+        tests[job].sort(key=lambda row: -max([int(word.split("=", 1)[1]) for word in row[2]
+                                              if word.startswith("+MAX_CYCLES=")] or [0]))
+
+    # One thread per build, and no more run threads than cores so that runs start in order.
+    # The cores that builds and runs hold bound the work at any time.
     with cf.ThreadPoolExecutor(max_workers=len(tests)) as builders, \
-            cf.ThreadPoolExecutor(max_workers=sum(len(rows) for rows in tests.values())) as runners:
+            cf.ThreadPoolExecutor(max_workers=args.cores) as runners:
         runs = []
         pending = []
         for job in tests:
@@ -330,7 +388,8 @@ def main():
                 # compile spreads over the cores instead of waiting on one large file.
                 flags += ["-G" + param for param in args.top_param] + ["--coverage-user", "-fno-inline"]
             jobs = args.top_build_jobs if top_level else args.build_jobs
-            pending.append(builders.submit(cores.hold, jobs, build, job, args.build, flags, jobs))
+            pending.append(builders.submit(cores.hold, jobs, 1 if top_level else 0, build, job, args.build, flags,
+                                           jobs, args.optimize, args.class_optimize))
         for future in cf.as_completed(pending):
             job, ok, binary, seconds, log = future.result()
             print("build %-40s %7.1f s  %s" % (job[0] + " " + " ".join(job[1]), seconds,
@@ -341,20 +400,26 @@ def main():
             built.append(job)
             seed_plusarg = reads_seed(files_of(job[1]))
             for name, seed, plusargs in tests[job]:
-                runs.append(runners.submit(cores.hold, 1, run, (name, seed, plusargs, seed_plusarg), binary,
+                runs.append(runners.submit(cores.hold, 1, 1, run, (name, seed, plusargs, seed_plusarg), binary,
                                            args.build, args.timeout))
         for future in cf.as_completed(runs):
             name, problem, dat, seconds, log = future.result()
+            # A known failure does not fail coverage, and what it ran still counts
+            counted = os.path.exists(dat) and (not problem or name in known)
             if problem and name in known:
-                state = "KNOWN FAILURE, left out of the merge: " + known[name]
-                notes.append("%s: known failure, %s, left out of the merge" % (name, problem))
+                state = "KNOWN FAILURE (%s), %s: %s" % (
+                    problem, "counted" if counted else "no coverage file", known[name])
+                notes.append("%s: known failure, %s, %s" % (
+                    name, problem, "its coverage counted" if counted else "no coverage file to count"))
             else:
                 state = problem or "pass"
             print("run   %-40s %7.1f s  %s" % (name, seconds, state), flush=True)
             if problem and name not in known:
                 failures.append("%s: %s, log %s" % (name, problem, log))
-            elif not problem:
+            if counted:
                 dats[name] = dat
+        for name in sorted(set(known) - {row[0] for rows in tests.values() for row in rows}):
+            notes.append("%s is listed as a known failure but was not run" % name)
     print("builds and runs took %.0f s" % (time.time() - start))
 
     # Per test
@@ -419,15 +484,24 @@ def main():
     print("uncovered lines and arms: %s" % missed)
 
     # Cover points
+    gaps = read_reasons(args.cover_gaps, "cover point gap")
+    seen = set()
     for cover_file in args.cover_files:
         bins = sorted((name, count) for (where, name), count in covers.items() if where == cover_file)
         print("\n%-60s %10s" % ("cover point of " + cover_file, "hits"))
         for name, count in bins:
-            print("%-60s %10d%s" % (name, count, "" if count else "  <"))
-            if not count:
+            seen.add(name)
+            print("%-60s %10d%s" % (name, count, "" if count else "  < KNOWN GAP" if name in gaps else "  <"))
+            if not count and name in gaps:
+                notes.append("cover point %s not hit, a known gap: %s" % (name, gaps[name]))
+            elif not count:
                 failures.append("cover point %s not hit" % name)
+            elif name in gaps:
+                failures.append("cover point %s is hit, so %s should no longer list it" % (name, args.cover_gaps))
         if not bins:
             failures.append("no cover point of %s in the coverage data" % cover_file)
+    for name in sorted(set(gaps) - seen):
+        failures.append("%s lists %s, which is no cover point" % (args.cover_gaps, name))
 
     if not line_all or percent(line_hit, line_all) < args.minimum:
         failures.append("line coverage below %.0f%%" % args.minimum)

@@ -78,9 +78,9 @@ Where the documents leave a choice open, the model takes the one below.
 
 ## Coverage
 
-`make coverage` builds this testbench in Verilator with `LAYOUT=1`, which gives both engines the layout configuration (256 QPs, 1,024 event entries), and runs `tests.list` there beside the unit testbenches. Tests that open QPs numbered 256 or above are left out in `coverage_skip.list`, each with its reason. The lines and branches of the testbench itself are not counted (`coverage.vlt`).
+`make coverage` builds this testbench in Verilator with `LAYOUT=1`, which gives both engines the layout configuration (256 QPs, 1,024 event entries), and runs `tests.list` there beside the unit testbenches. A test folds its QP numbers into the engines' count with `qp_number`, which leaves them unchanged at 4,096 QPs, so every test runs at 256 QPs. A test that could not would be left out in `coverage_skip.list` with its reason. The lines and branches of the testbench itself are not counted (`coverage.vlt`). A known failure (`known_failures.list`) runs on past its errors and its coverage counts, but it does not fail the target.
 
-The cover points are covergroups in `nv_tb_cover.sv`, sampled in both engines. Verilator counts their bins into the coverage data, and the target fails when a bin of this file has no hit. The simulator compiles them but reports nothing.
+The cover points are covergroups in `nv_tb_cover.sv`, sampled in both engines. Verilator counts their bins into the coverage data, and the target fails when a bin of this file has no hit, unless `coverage_gaps.list` names the bin with its reason. A listed bin that is hit fails the target too, so the list stays current. The simulator compiles them but reports nothing.
 
 | Group | Bin | Hit when |
 | --- | --- | --- |

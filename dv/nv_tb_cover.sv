@@ -255,7 +255,7 @@ bind nv_toe_top nv_tb_cover #(
   .cqe_load         (u_host_if.u_cmpl.build_load),
   .cqe_status       (u_host_if.u_cmpl.build_cqe.status),
   .qp_valid         (u_host_if.u_qp.s1_valid),
-  .qp_we            (u_host_if.u_qp.n_we),
+  .qp_we            (u_host_if.u_qp.action.we),
   .qp_op            (u_host_if.u_qp.s1_op.kind),
   .qp_state         (u_host_if.u_qp.cur.state),
   .qp_next_state    (u_host_if.u_qp.nxt.state),

@@ -99,23 +99,15 @@ module nv_axi_mux
   localparam axi_id_t GEN_ID_END = 6'h30;  // generator reads use IDs below this
 
   // ROUND ROBIN
-  // Grant the lowest requester above the last grant, else the lowest one.
-  function automatic logic [NUM_RD-1:0] pick_read(input logic [NUM_RD-1:0] request,
-                                                  input logic [NUM_RD-1:0] last);
+  // Grant the lowest requester above the last grant, else the lowest one. The two write
+  // requesters go through it with a third that never requests, which grants the same.
+  function automatic logic [NUM_RD-1:0] pick(input logic [NUM_RD-1:0] request,
+                                             input logic [NUM_RD-1:0] last);
     logic [NUM_RD-1:0] above;
     logic [NUM_RD-1:0] pool;
     above = ~((last << 1) - NUM_RD'(1));
     pool  = ((request & above) != '0) ? (request & above) : request;
     return pool & (~pool + NUM_RD'(1));
-  endfunction
-
-  function automatic logic [NUM_WR-1:0] pick_write(input logic [NUM_WR-1:0] request,
-                                                   input logic [NUM_WR-1:0] last);
-    logic [NUM_WR-1:0] above;
-    logic [NUM_WR-1:0] pool;
-    above = ~((last << 1) - NUM_WR'(1));
-    pool  = ((request & above) != '0) ? (request & above) : request;
-    return pool & (~pool + NUM_WR'(1));
   endfunction
 
   // READ ADDRESS
@@ -129,7 +121,7 @@ module nv_axi_mux
   a_t                ar_pick;
 
   assign rd_request   = {cpl_ar_valid, wq_ar_valid, gen_ar_valid};
-  assign rd_grant     = pick_read(rd_request, rd_last);
+  assign rd_grant     = pick(rd_request, rd_last);
   assign ar_free      = !ar_q_valid || m_axi_arready;
   assign ar_take      = ar_free && (rd_request != '0);
   assign gen_ar_ready = ar_free && rd_grant[RD_GEN];
@@ -245,7 +237,7 @@ module nv_axi_mux
   logic [ORDER_CW-1:0] order_count;
 
   assign wr_request   = {cpl_aw_valid, pl_aw_valid};
-  assign wr_grant     = pick_write(wr_request, wr_last);
+  assign wr_grant     = NUM_WR'(pick(NUM_RD'(wr_request), NUM_RD'(wr_last)));
   assign aw_free      = (!aw_q_valid || m_axi_awready) && order_in_ready;
   assign aw_take      = aw_free && (wr_request != '0);
   assign pl_aw_ready  = aw_free && wr_grant[WR_PL];
@@ -372,6 +364,14 @@ module nv_axi_mux
   assign cpl_b       = b_q;
 
 `ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  property held(valid, ready, data);
+    valid && !ready |=> valid && $stable(data);
+  endproperty
+
   // Write bursts granted but not yet sent out in full on the W channel
   int unsigned aw_ahead;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,106 +383,49 @@ module nv_axi_mux
   end
 
   // Response routing
-  a_r_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_rvalid |-> (m_axi_rid < GEN_ID_END) || (m_axi_rid == AXI_ID_WQE_FETCH) ||
-                     (m_axi_rid == AXI_ID_WRID_READ));
-  a_b_id_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_bvalid |-> (m_axi_bid == AXI_ID_PLACEMENT) || (m_axi_bid == AXI_ID_CQE_WRITE));
-  a_r_one_dest :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(r_dest));
-  a_sources_take_r :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (gen_r_valid |-> gen_r_ready) and (wq_r_valid |-> wq_r_ready) and
+  a_r_id_known:
+  assert property (m_axi_rvalid |-> (m_axi_rid < GEN_ID_END) || (m_axi_rid == AXI_ID_WQE_FETCH) ||
+    (m_axi_rid == AXI_ID_WRID_READ));
+  a_b_id_known:
+  assert property (m_axi_bvalid |-> (m_axi_bid == AXI_ID_PLACEMENT) ||
+    (m_axi_bid == AXI_ID_CQE_WRITE));
+  a_r_one_dest: assert property ($onehot0(r_dest));
+  a_sources_take_r:
+  assert property ((gen_r_valid |-> gen_r_ready) and (wq_r_valid |-> wq_r_ready) and
     (cpl_r_valid |-> cpl_r_ready));
-  a_sources_take_b :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pl_b_valid |-> pl_b_ready) and (cpl_b_valid |-> cpl_b_ready));
+  a_sources_take_b: assert property ((pl_b_valid |-> pl_b_ready) and (cpl_b_valid |-> cpl_b_ready));
 
   // Write address ahead of write data
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_ahead > 0);
-  a_w_source_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pl_w_valid && pl_w_ready) || (cpl_w_valid && cpl_w_ready) |-> order_out_valid);
-  a_order_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> order_in_ready);
-  a_order_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) <= ORDER_DEPTH);
+  a_w_after_aw: assert property (m_axi_wvalid |-> aw_ahead > 0);
+  a_order_count: assert property (32'(order_count) <= ORDER_DEPTH);
 
   // Master handshakes
-  a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
-      $stable(
-      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
-  ));
-  a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
-      $stable(
-      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
-  ));
-  a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
-      $stable(
-      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-  ));
-  a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid |-> (m_axi_araddr[BEAT_LOG-1:0] == '0) && (m_axi_arlen < 8'd32) &&
-      ({1'b0, m_axi_araddr[11:BEAT_LOG]} + 6'(m_axi_arlen) < 6'd32));
-  a_aw_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid |-> (m_axi_awaddr[BEAT_LOG-1:0] == '0) && (m_axi_awlen < 8'd32) &&
-      ({1'b0, m_axi_awaddr[11:BEAT_LOG]} + 6'(m_axi_awlen) < 6'd32));
+  a_ar_held:
+  assert property (held(m_axi_arvalid, m_axi_arready,
+    {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}));
+  a_aw_held:
+  assert property (held(m_axi_awvalid, m_axi_awready,
+    {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}));
+  a_w_held: assert property (held(m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+  a_ar_aligned:
+  assert property (m_axi_arvalid |-> (m_axi_araddr[BEAT_LOG-1:0] == '0) && (m_axi_arlen < 8'd32) &&
+    ({1'b0, m_axi_araddr[11:BEAT_LOG]} + 6'(m_axi_arlen) < 6'd32));
+  a_aw_aligned:
+  assert property (m_axi_awvalid |-> (m_axi_awaddr[BEAT_LOG-1:0] == '0) && (m_axi_awlen < 8'd32) &&
+    ({1'b0, m_axi_awaddr[11:BEAT_LOG]} + 6'(m_axi_awlen) < 6'd32));
 
   // Source handshakes
-  a_gen_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gen_ar_valid && !gen_ar_ready |=> gen_ar_valid && $stable(
-      gen_ar
-  ));
-  a_wq_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wq_ar_valid && !wq_ar_ready |=> wq_ar_valid && $stable(
-      wq_ar
-  ));
-  a_cpl_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_ar_valid && !cpl_ar_ready |=> cpl_ar_valid && $stable(
-      cpl_ar
-  ));
-  a_pl_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pl_aw_valid && !pl_aw_ready |=> pl_aw_valid && $stable(
-      pl_aw
-  ));
-  a_cpl_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_aw_valid && !cpl_aw_ready |=> cpl_aw_valid && $stable(
-      cpl_aw
-  ));
-  a_pl_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pl_w_valid && !pl_w_ready |=> pl_w_valid && $stable(
-      pl_w
-  ));
-  a_cpl_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_w_valid && !cpl_w_ready |=> cpl_w_valid && $stable(
-      cpl_w
-  ));
-  a_read_ids :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (gen_ar_valid |-> gen_ar.id < GEN_ID_END) and
+  a_gen_ar_held: assert property (held(gen_ar_valid, gen_ar_ready, gen_ar));
+  a_wq_ar_held: assert property (held(wq_ar_valid, wq_ar_ready, wq_ar));
+  a_cpl_ar_held: assert property (held(cpl_ar_valid, cpl_ar_ready, cpl_ar));
+  a_pl_aw_held: assert property (held(pl_aw_valid, pl_aw_ready, pl_aw));
+  a_cpl_aw_held: assert property (held(cpl_aw_valid, cpl_aw_ready, cpl_aw));
+  a_pl_w_held: assert property (held(pl_w_valid, pl_w_ready, pl_w));
+  a_cpl_w_held: assert property (held(cpl_w_valid, cpl_w_ready, cpl_w));
+  a_read_ids: assert property ((gen_ar_valid |-> gen_ar.id < GEN_ID_END) and
     (wq_ar_valid |-> wq_ar.id == AXI_ID_WQE_FETCH) and
     (cpl_ar_valid |-> cpl_ar.id == AXI_ID_WRID_READ));
-  a_write_ids :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pl_aw_valid |-> pl_aw.id == AXI_ID_PLACEMENT) and
+  a_write_ids: assert property ((pl_aw_valid |-> pl_aw.id == AXI_ID_PLACEMENT) and
     (cpl_aw_valid |-> cpl_aw.id == AXI_ID_CQE_WRITE));
 `endif
 

@@ -7,7 +7,6 @@ module nv_event_buffer_credit #(
     input  logic               clk,
     input  logic               rst_n,
     input  logic               init_done,
-    input  logic               sweep_valid,
     input  logic [  QP_AW-1:0] sweep_idx,
     input  logic [       15:0] qp_cap,
     // request and response
@@ -81,9 +80,9 @@ module nv_event_buffer_credit #(
   logic   [QP_AW-1:0] granted_waddr;
   count_t             granted_wdata;
 
-  assign granted_we    = sweep_valid || grant;
-  assign granted_waddr = sweep_valid ? sweep_idx : check_idx;
-  assign granted_wdata = sweep_valid ? '0 : granted + 1'b1;
+  assign granted_we    = !init_done || grant;
+  assign granted_waddr = init_done ? check_idx : sweep_idx;
+  assign granted_wdata = init_done ? granted + 1'b1 : '0;
 
   nv_ram_1r1w #(
       .DEPTH(NUM_QP),
@@ -99,8 +98,11 @@ module nv_event_buffer_credit #(
   );
 
 `ifndef SYNTHESIS
-  a_rsp_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##2 rsp_valid);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_rsp_two_cycles: assert property (req_valid |-> ##2 rsp_valid);
 `endif
 
 endmodule

@@ -147,10 +147,8 @@ module nv_event_buffer_lists
   // the previous cycle is kept here and forwarded.
   logic      ew_valid;
   qp_index_t ew_idx;
-  entry_t    ew_entry;
+  enq_word_t ew_enq_state;
   logic      ew_first;  // the list was empty, entry became first
-  count_t    ew_enq_count;
-  count_t    ew_unc_count;
   logic      hw_valid;
   qp_index_t hw_idx;
   entry_t    hw_head;
@@ -164,9 +162,7 @@ module nv_event_buffer_lists
   always_comb begin
     enq_state = enq_rdata;
     if (ew_valid && (ew_idx == e1_idx)) begin
-      enq_state.tail      = ew_entry;
-      enq_state.enq_count = ew_enq_count;
-      enq_state.unc_count = ew_unc_count;
+      enq_state = ew_enq_state;
     end
   end
 
@@ -198,17 +194,13 @@ module nv_event_buffer_lists
     if (!rst_n) begin
       ew_valid     <= 1'b0;
       ew_idx       <= '0;
-      ew_entry     <= '0;
+      ew_enq_state <= '0;
       ew_first     <= 1'b0;
-      ew_enq_count <= '0;
-      ew_unc_count <= '0;
     end else begin
       ew_valid     <= e1_valid;
       ew_idx       <= e1_idx;
-      ew_entry     <= e1_entry;
+      ew_enq_state <= enq_wdata;
       ew_first     <= list_empty;
-      ew_enq_count <= enq_count_wdata;
-      ew_unc_count <= unc_count_wdata;
     end
   end
 
@@ -240,8 +232,9 @@ module nv_event_buffer_lists
   end
 
   // Enqueues up to the cycle before the dequeue count, a same-cycle one does not
-  assign enq_count_seen = (ew_valid && (ew_idx == d1_idx)) ? ew_enq_count : enq_count_for_deq;
-  assign first = (ew_valid && ew_first && (ew_idx == d1_idx)) ? ew_entry : first_rdata;
+  assign enq_count_seen = (ew_valid && (ew_idx == d1_idx)) ? ew_enq_state.enq_count :
+                          enq_count_for_deq;
+  assign first = (ew_valid && ew_first && (ew_idx == d1_idx)) ? ew_enq_state.tail : first_rdata;
   assign queued = enq_count_seen - deq_state.deq_count;
   assign d1_entry = deq_state.head_valid ? head : first;
   assign d1_last = (queued == count_t'(1));
@@ -409,6 +402,10 @@ module nv_event_buffer_lists
   );
 
 `ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
   // Shadow ownership of entries: which QP's list holds each entry
   logic        listed       [ENTRIES];
   qp_index_t   owner        [ENTRIES];
@@ -432,23 +429,13 @@ module nv_event_buffer_lists
     end
   end
 
-  a_no_work_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sweep_valid |-> !enq_valid && !deq_valid && !e1_valid && !d1_valid);
-  a_deq_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    d1_valid |-> (queued != '0) && (32'(queued) <= ENTRIES));
-  a_enq_entry_unlisted :
-  assert property (@(posedge clk) disable iff (!rst_n) e1_valid |-> !listed[e1_entry]);
-  a_deq_entry_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    d1_valid |-> listed[d1_entry] && (owner[d1_entry] == d1_idx));
-  a_out_qpn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> (qp_index_t'(out_ev.ev.qpn) == d2_idx));
-  a_link_not_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    next_we && d1_valid |-> next_waddr != d1_entry);
+  a_no_work_in_sweep:
+  assert property (sweep_valid |-> !enq_valid && !deq_valid && !e1_valid && !d1_valid);
+  a_deq_not_empty: assert property (d1_valid |-> (queued != '0) && (32'(queued) <= ENTRIES));
+  a_enq_entry_unlisted: assert property (e1_valid |-> !listed[e1_entry]);
+  a_deq_entry_owned: assert property (d1_valid |-> listed[d1_entry] && (owner[d1_entry] == d1_idx));
+  a_out_qpn: assert property (out_valid |-> (qp_index_t'(out_ev.ev.qpn) == d2_idx));
+  a_link_not_read: assert property (next_we && d1_valid |-> next_waddr != d1_entry);
 `endif
 
 endmodule

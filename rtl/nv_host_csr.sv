@@ -113,66 +113,92 @@ module nv_host_csr
   assign start_read     = (state == S_IDLE) && ar_full && !start_write;
 
   // REGISTERS
-  logic [31:0] local_mac_lo;
-  logic [31:0] local_mac_hi;
-  logic [31:0] gw_mac_lo;
-  logic [31:0] gw_mac_hi;
-  logic [31:0] local_ip;
-  logic [31:0] udp_port;
-  logic [31:0] timer_div;
-  logic [31:0] timeout_base;
-  logic [31:0] retry_limit;
-  logic [31:0] ack_coalesce;
-  logic [31:0] dup_thresh;
-  logic [31:0] qp_cap;
-  logic [31:0] qp_sq_base_lo;
-  logic [31:0] qp_sq_base_hi;
-  logic [31:0] qp_rq_base_lo;
-  logic [31:0] qp_rq_base_hi;
-  logic [31:0] qp_ring_log;
-  logic [31:0] qp_peer_qpn;
-  logic [31:0] qp_peer_ip;
-  logic [31:0] qp_mtu_log;
-  logic [31:0] qp_sq_psn;
-  logic [31:0] qp_rq_psn;
-  logic [31:0] qp_cq;
-  logic [31:0] qp_stat_sel;
-  logic [31:0] cq_base_lo;
-  logic [31:0] cq_base_hi;
-  logic [31:0] cq_log;
-  logic [CQN_W-1:0] cq_stat_sel;
-  logic [1:0] qp_cmd_status;
+  typedef struct packed {
+    logic [15:0] addr;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } reg_def_t;
+
+  localparam int unsigned NUM_RW = 28;
+  localparam reg_def_t RW_DEFS[NUM_RW] = '{
+      '{NV_REG_LOCAL_MAC_LO, NV_REG_LOCAL_MAC_LO_RESET, NV_REG_LOCAL_MAC_LO_MASK},
+      '{NV_REG_LOCAL_MAC_HI, NV_REG_LOCAL_MAC_HI_RESET, NV_REG_LOCAL_MAC_HI_MASK},
+      '{NV_REG_GW_MAC_LO, NV_REG_GW_MAC_LO_RESET, NV_REG_GW_MAC_LO_MASK},
+      '{NV_REG_GW_MAC_HI, NV_REG_GW_MAC_HI_RESET, NV_REG_GW_MAC_HI_MASK},
+      '{NV_REG_LOCAL_IP, NV_REG_LOCAL_IP_RESET, NV_REG_LOCAL_IP_MASK},
+      '{NV_REG_UDP_PORT, NV_REG_UDP_PORT_RESET, NV_REG_UDP_PORT_MASK},
+      '{NV_REG_TIMER_DIV, NV_REG_TIMER_DIV_RESET, NV_REG_TIMER_DIV_MASK},
+      '{NV_REG_TIMEOUT_BASE, NV_REG_TIMEOUT_BASE_RESET, NV_REG_TIMEOUT_BASE_MASK},
+      '{NV_REG_RETRY_LIMIT, NV_REG_RETRY_LIMIT_RESET, NV_REG_RETRY_LIMIT_MASK},
+      '{NV_REG_ACK_COALESCE, NV_REG_ACK_COALESCE_RESET, NV_REG_ACK_COALESCE_MASK},
+      '{NV_REG_DUP_THRESH, NV_REG_DUP_THRESH_RESET, NV_REG_DUP_THRESH_MASK},
+      '{NV_REG_QP_CAP, NV_REG_QP_CAP_RESET, NV_REG_QP_CAP_MASK},
+      '{NV_REG_QP_SQ_BASE_LO, NV_REG_QP_SQ_BASE_LO_RESET, NV_REG_QP_SQ_BASE_LO_MASK},
+      '{NV_REG_QP_SQ_BASE_HI, NV_REG_QP_SQ_BASE_HI_RESET, NV_REG_QP_SQ_BASE_HI_MASK},
+      '{NV_REG_QP_RQ_BASE_LO, NV_REG_QP_RQ_BASE_LO_RESET, NV_REG_QP_RQ_BASE_LO_MASK},
+      '{NV_REG_QP_RQ_BASE_HI, NV_REG_QP_RQ_BASE_HI_RESET, NV_REG_QP_RQ_BASE_HI_MASK},
+      '{NV_REG_QP_RING_LOG, NV_REG_QP_RING_LOG_RESET, NV_REG_QP_RING_LOG_MASK},
+      '{NV_REG_QP_PEER_QPN, NV_REG_QP_PEER_QPN_RESET, NV_REG_QP_PEER_QPN_MASK},
+      '{NV_REG_QP_PEER_IP, NV_REG_QP_PEER_IP_RESET, NV_REG_QP_PEER_IP_MASK},
+      '{NV_REG_QP_MTU_LOG, NV_REG_QP_MTU_LOG_RESET, NV_REG_QP_MTU_LOG_MASK},
+      '{NV_REG_QP_SQ_PSN, NV_REG_QP_SQ_PSN_RESET, NV_REG_QP_SQ_PSN_MASK},
+      '{NV_REG_QP_RQ_PSN, NV_REG_QP_RQ_PSN_RESET, NV_REG_QP_RQ_PSN_MASK},
+      '{NV_REG_QP_CQ, NV_REG_QP_CQ_RESET, NV_REG_QP_CQ_MASK},
+      '{NV_REG_QP_STAT_SEL, NV_REG_QP_STAT_SEL_RESET, NV_REG_QP_STAT_SEL_MASK},
+      '{NV_REG_CQ_BASE_LO, NV_REG_CQ_BASE_LO_RESET, NV_REG_CQ_BASE_LO_MASK},
+      '{NV_REG_CQ_BASE_HI, NV_REG_CQ_BASE_HI_RESET, NV_REG_CQ_BASE_HI_MASK},
+      '{NV_REG_CQ_LOG, NV_REG_CQ_LOG_RESET, NV_REG_CQ_LOG_MASK},
+      '{NV_REG_CQ_STAT_SEL, NV_REG_CQ_STAT_SEL_RESET, NV_REG_CQ_STAT_SEL_MASK}
+  };
+
+  // Index of a read-write register, NUM_RW for any other offset
+  function automatic int unsigned rw(input logic [15:0] addr);
+    for (int i = 0; i < NUM_RW; i++) begin
+      if (RW_DEFS[i].addr == addr) begin
+        return i;
+      end
+    end
+    return NUM_RW;
+  endfunction
+
+  logic [31:0] rw_reg        [NUM_RW];
+  logic [ 1:0] qp_cmd_status;
 
   // CONFIGURATION OUTPUTS
   always_comb begin
-    csr.local_mac    = {local_mac_hi[15:0], local_mac_lo};
-    csr.gw_mac       = {gw_mac_hi[15:0], gw_mac_lo};
-    csr.local_ip     = local_ip;
-    csr.udp_port     = udp_port[15:0];
-    csr.timer_div    = timer_div[15:0];
-    csr.timeout_base = tick_t'(timeout_base);
-    csr.retry_limit  = retry_limit[3:0];
-    csr.ack_coalesce = ack_coalesce[7:0];
-    csr.dup_thresh   = dup_thresh[6:0];
-    csr.qp_cap       = qp_cap[15:0];
+    csr.local_mac    = {rw_reg[rw(NV_REG_LOCAL_MAC_HI)][15:0], rw_reg[rw(NV_REG_LOCAL_MAC_LO)]};
+    csr.gw_mac       = {rw_reg[rw(NV_REG_GW_MAC_HI)][15:0], rw_reg[rw(NV_REG_GW_MAC_LO)]};
+    csr.local_ip     = rw_reg[rw(NV_REG_LOCAL_IP)];
+    csr.udp_port     = rw_reg[rw(NV_REG_UDP_PORT)][15:0];
+    csr.timer_div    = rw_reg[rw(NV_REG_TIMER_DIV)][15:0];
+    csr.timeout_base = tick_t'(rw_reg[rw(NV_REG_TIMEOUT_BASE)]);
+    csr.retry_limit  = rw_reg[rw(NV_REG_RETRY_LIMIT)][3:0];
+    csr.ack_coalesce = rw_reg[rw(NV_REG_ACK_COALESCE)][7:0];
+    csr.dup_thresh   = rw_reg[rw(NV_REG_DUP_THRESH)][6:0];
+    csr.qp_cap       = rw_reg[rw(NV_REG_QP_CAP)][15:0];
   end
 
   always_comb begin
     setup          = '0;
-    setup.sq_base  = {qp_sq_base_hi, qp_sq_base_lo};
-    setup.rq_base  = {qp_rq_base_hi, qp_rq_base_lo};
-    setup.sq_log   = qp_ring_log[NV_QP_RING_LOG_SQ_LOG_LSB+:RING_LOG_W];
-    setup.rq_log   = qp_ring_log[NV_QP_RING_LOG_RQ_LOG_LSB+:RING_LOG_W];
-    setup.peer_qpn = qp_peer_qpn[23:0];
-    setup.peer_ip  = qp_peer_ip;
-    setup.mtu_log  = qp_mtu_log[MTU_LOG_W-1:0];
-    setup.sq_psn   = qp_sq_psn[PSN_W-1:0];
-    setup.rq_psn   = qp_rq_psn[PSN_W-1:0];
-    setup.send_cq  = qp_cq[NV_QP_CQ_SEND_CQ_LSB+:CQN_W];
-    setup.recv_cq  = qp_cq[NV_QP_CQ_RECV_CQ_LSB+:CQN_W];
+    setup.sq_base  = {rw_reg[rw(NV_REG_QP_SQ_BASE_HI)], rw_reg[rw(NV_REG_QP_SQ_BASE_LO)]};
+    setup.rq_base  = {rw_reg[rw(NV_REG_QP_RQ_BASE_HI)], rw_reg[rw(NV_REG_QP_RQ_BASE_LO)]};
+    setup.sq_log   = rw_reg[rw(NV_REG_QP_RING_LOG)][NV_QP_RING_LOG_SQ_LOG_LSB+:RING_LOG_W];
+    setup.rq_log   = rw_reg[rw(NV_REG_QP_RING_LOG)][NV_QP_RING_LOG_RQ_LOG_LSB+:RING_LOG_W];
+    setup.peer_qpn = rw_reg[rw(NV_REG_QP_PEER_QPN)][23:0];
+    setup.peer_ip  = rw_reg[rw(NV_REG_QP_PEER_IP)];
+    setup.mtu_log  = rw_reg[rw(NV_REG_QP_MTU_LOG)][MTU_LOG_W-1:0];
+    setup.sq_psn   = rw_reg[rw(NV_REG_QP_SQ_PSN)][PSN_W-1:0];
+    setup.rq_psn   = rw_reg[rw(NV_REG_QP_RQ_PSN)][PSN_W-1:0];
+    setup.send_cq  = rw_reg[rw(NV_REG_QP_CQ)][NV_QP_CQ_SEND_CQ_LSB+:CQN_W];
+    setup.recv_cq  = rw_reg[rw(NV_REG_QP_CQ)][NV_QP_CQ_RECV_CQ_LSB+:CQN_W];
   end
 
-  assign cq_stat_cqn = cq_stat_sel;
+  logic [RING_LOG_W-1:0] cq_log;
+  addr_t                 cq_base;
+
+  assign cq_stat_cqn = rw_reg[rw(NV_REG_CQ_STAT_SEL)][CQN_W-1:0];
+  assign cq_log      = rw_reg[rw(NV_REG_CQ_LOG)][RING_LOG_W-1:0];
+  assign cq_base     = {rw_reg[rw(NV_REG_CQ_BASE_HI)], rw_reg[rw(NV_REG_CQ_BASE_LO)]};
 
   // SETUP CHECKS
   // Registered from the setup registers, which cannot change in the cycle a command is taken.
@@ -191,14 +217,9 @@ module nv_host_csr
       setup_ok <= (setup.sq_log != '0) && (setup.rq_log != '0) &&
                   (32'(setup.mtu_log) >= MTU_LOG_MIN) && (32'(setup.mtu_log) <= MTU_LOG_MAX) &&
                   (32'(setup.send_cq) < CFG.num_cq) && (32'(setup.recv_cq) < CFG.num_cq) &&
-                  aligned(
-          setup.sq_base, 32'(setup.sq_log) + WQE_LOG
-      ) && aligned(
-          setup.rq_base, 32'(setup.rq_log) + WQE_LOG
-      );
-      cq_ok <= (cq_log[RING_LOG_W-1:0] != '0) && aligned(
-          {cq_base_hi, cq_base_lo}, 32'(cq_log[RING_LOG_W-1:0]) + CQE_LOG
-      );
+                  aligned(setup.sq_base, 32'(setup.sq_log) + WQE_LOG) &&
+                  aligned(setup.rq_base, 32'(setup.rq_log) + WQE_LOG);
+      cq_ok    <= (cq_log != '0) && aligned(cq_base, 32'(cq_log) + CQE_LOG);
     end
   end
 
@@ -236,14 +257,6 @@ module nv_host_csr
     own_refused    = 1'b0;
     own_db_ignored = 1'b0;
     unique case (aw_addr)
-      NV_REG_LOCAL_MAC_LO, NV_REG_LOCAL_MAC_HI, NV_REG_GW_MAC_LO, NV_REG_GW_MAC_HI,
-      NV_REG_LOCAL_IP, NV_REG_UDP_PORT, NV_REG_TIMER_DIV, NV_REG_TIMEOUT_BASE,
-      NV_REG_RETRY_LIMIT, NV_REG_ACK_COALESCE, NV_REG_DUP_THRESH, NV_REG_QP_CAP,
-      NV_REG_QP_SQ_BASE_LO, NV_REG_QP_SQ_BASE_HI, NV_REG_QP_RQ_BASE_LO, NV_REG_QP_RQ_BASE_HI,
-      NV_REG_QP_RING_LOG, NV_REG_QP_PEER_QPN, NV_REG_QP_PEER_IP, NV_REG_QP_MTU_LOG,
-      NV_REG_QP_SQ_PSN, NV_REG_QP_RQ_PSN, NV_REG_QP_CQ, NV_REG_QP_STAT_SEL,
-      NV_REG_CQ_BASE_LO, NV_REG_CQ_BASE_HI, NV_REG_CQ_LOG, NV_REG_CQ_STAT_SEL: begin
-      end
       NV_REG_QP_CMD: begin
         wr_issue    = qp_cmd_go;
         wr_cmd.kind = (cmd_code == NV_QP_CMD_OPEN) ? HC_OPEN : HC_RESET;
@@ -264,7 +277,7 @@ module nv_host_csr
         own_db_ignored = !cq_db_go;
       end
       default: begin
-        wr_resp = RESP_SLVERR;
+        wr_resp = (rw(aw_addr) < NUM_RW) ? RESP_OKAY : RESP_SLVERR;
       end
     endcase
   end
@@ -290,41 +303,17 @@ module nv_host_csr
     unique case (ar_addr)
       NV_REG_ID:            rd_value = NV_REG_ID_RESET;
       NV_REG_STATUS:        rd_value = 32'(init_done) << NV_STATUS_INIT_DONE_LSB;
-      NV_REG_LOCAL_MAC_LO:  rd_value = local_mac_lo;
-      NV_REG_LOCAL_MAC_HI:  rd_value = local_mac_hi;
-      NV_REG_GW_MAC_LO:     rd_value = gw_mac_lo;
-      NV_REG_GW_MAC_HI:     rd_value = gw_mac_hi;
-      NV_REG_LOCAL_IP:      rd_value = local_ip;
-      NV_REG_UDP_PORT:      rd_value = udp_port;
-      NV_REG_TIMER_DIV:     rd_value = timer_div;
-      NV_REG_TIMEOUT_BASE:  rd_value = timeout_base;
-      NV_REG_RETRY_LIMIT:   rd_value = retry_limit;
-      NV_REG_ACK_COALESCE:  rd_value = ack_coalesce;
-      NV_REG_DUP_THRESH:    rd_value = dup_thresh;
-      NV_REG_QP_CAP:        rd_value = qp_cap;
-      NV_REG_QP_SQ_BASE_LO: rd_value = qp_sq_base_lo;
-      NV_REG_QP_SQ_BASE_HI: rd_value = qp_sq_base_hi;
-      NV_REG_QP_RQ_BASE_LO: rd_value = qp_rq_base_lo;
-      NV_REG_QP_RQ_BASE_HI: rd_value = qp_rq_base_hi;
-      NV_REG_QP_RING_LOG:   rd_value = qp_ring_log;
-      NV_REG_QP_PEER_QPN:   rd_value = qp_peer_qpn;
-      NV_REG_QP_PEER_IP:    rd_value = qp_peer_ip;
-      NV_REG_QP_MTU_LOG:    rd_value = qp_mtu_log;
-      NV_REG_QP_SQ_PSN:     rd_value = qp_sq_psn;
-      NV_REG_QP_RQ_PSN:     rd_value = qp_rq_psn;
-      NV_REG_QP_CQ:         rd_value = qp_cq;
       NV_REG_QP_CMD_STATUS: rd_value = 32'(qp_cmd_status);
-      NV_REG_QP_STAT:       rd_stat = init_done && (32'(qp_stat_sel) < CFG.num_qp);
-      NV_REG_CQ_BASE_LO:    rd_value = cq_base_lo;
-      NV_REG_CQ_BASE_HI:    rd_value = cq_base_hi;
-      NV_REG_CQ_LOG:        rd_value = cq_log;
+      NV_REG_QP_STAT:       rd_stat = init_done && (rw_reg[rw(NV_REG_QP_STAT_SEL)] < CFG.num_qp);
       NV_REG_CQ_STAT:       rd_cq_stat = 1'b1;
       // Write-only registers read as zero
       NV_REG_QP_CMD, NV_REG_QP_STAT_SEL, NV_REG_CQ_CMD, NV_REG_CQ_STAT_SEL,
       NV_REG_SQ_DOORBELL, NV_REG_RQ_DOORBELL, NV_REG_CQ_DOORBELL: begin
       end
       default: begin
-        if (rd_counter) begin
+        if (rw(ar_addr) < NUM_RW) begin
+          rd_value = rw_reg[rw(ar_addr)];
+        end else if (rd_counter) begin
           rd_value = counter[cnt_offset[2+:$clog2(NUM_CNT)]];
         end else begin
           rd_resp = RESP_SLVERR;
@@ -395,7 +384,7 @@ module nv_host_csr
             s_axil_rdata  <= rd_value;
             if (rd_stat) begin
               cmd_valid <= 1'b1;
-              cmd       <= '{kind: HC_STAT, qpn: qpn_t'(qp_stat_sel), pi: '0};
+              cmd       <= '{kind: HC_STAT, qpn: qpn_t'(rw_reg[rw(NV_REG_QP_STAT_SEL)]), pi: '0};
               state     <= S_CMD;
             end else if (rd_cq_stat) begin
               state <= S_CQ_STAT;
@@ -469,73 +458,17 @@ module nv_host_csr
   end
 
   // REGISTER WRITES
-  logic wr_reg;
-
-  assign wr_reg = start_write;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      local_mac_lo  <= NV_REG_LOCAL_MAC_LO_RESET;
-      local_mac_hi  <= NV_REG_LOCAL_MAC_HI_RESET;
-      gw_mac_lo     <= NV_REG_GW_MAC_LO_RESET;
-      gw_mac_hi     <= NV_REG_GW_MAC_HI_RESET;
-      local_ip      <= NV_REG_LOCAL_IP_RESET;
-      udp_port      <= NV_REG_UDP_PORT_RESET;
-      timer_div     <= NV_REG_TIMER_DIV_RESET;
-      timeout_base  <= NV_REG_TIMEOUT_BASE_RESET;
-      retry_limit   <= NV_REG_RETRY_LIMIT_RESET;
-      ack_coalesce  <= NV_REG_ACK_COALESCE_RESET;
-      dup_thresh    <= NV_REG_DUP_THRESH_RESET;
-      qp_cap        <= NV_REG_QP_CAP_RESET;
-      qp_sq_base_lo <= NV_REG_QP_SQ_BASE_LO_RESET;
-      qp_sq_base_hi <= NV_REG_QP_SQ_BASE_HI_RESET;
-      qp_rq_base_lo <= NV_REG_QP_RQ_BASE_LO_RESET;
-      qp_rq_base_hi <= NV_REG_QP_RQ_BASE_HI_RESET;
-      qp_ring_log   <= NV_REG_QP_RING_LOG_RESET;
-      qp_peer_qpn   <= NV_REG_QP_PEER_QPN_RESET;
-      qp_peer_ip    <= NV_REG_QP_PEER_IP_RESET;
-      qp_mtu_log    <= NV_REG_QP_MTU_LOG_RESET;
-      qp_sq_psn     <= NV_REG_QP_SQ_PSN_RESET;
-      qp_rq_psn     <= NV_REG_QP_RQ_PSN_RESET;
-      qp_cq         <= NV_REG_QP_CQ_RESET;
-      qp_stat_sel   <= NV_REG_QP_STAT_SEL_RESET;
-      cq_base_lo    <= NV_REG_CQ_BASE_LO_RESET;
-      cq_base_hi    <= NV_REG_CQ_BASE_HI_RESET;
-      cq_log        <= NV_REG_CQ_LOG_RESET;
-      cq_stat_sel   <= CQN_W'(NV_REG_CQ_STAT_SEL_RESET);
-    end else if (wr_reg) begin
-      unique case (aw_addr)
-        NV_REG_LOCAL_MAC_LO:  local_mac_lo <= w_data & NV_REG_LOCAL_MAC_LO_MASK;
-        NV_REG_LOCAL_MAC_HI:  local_mac_hi <= w_data & NV_REG_LOCAL_MAC_HI_MASK;
-        NV_REG_GW_MAC_LO:     gw_mac_lo <= w_data & NV_REG_GW_MAC_LO_MASK;
-        NV_REG_GW_MAC_HI:     gw_mac_hi <= w_data & NV_REG_GW_MAC_HI_MASK;
-        NV_REG_LOCAL_IP:      local_ip <= w_data & NV_REG_LOCAL_IP_MASK;
-        NV_REG_UDP_PORT:      udp_port <= w_data & NV_REG_UDP_PORT_MASK;
-        NV_REG_TIMER_DIV:     timer_div <= w_data & NV_REG_TIMER_DIV_MASK;
-        NV_REG_TIMEOUT_BASE:  timeout_base <= w_data & NV_REG_TIMEOUT_BASE_MASK;
-        NV_REG_RETRY_LIMIT:   retry_limit <= w_data & NV_REG_RETRY_LIMIT_MASK;
-        NV_REG_ACK_COALESCE:  ack_coalesce <= w_data & NV_REG_ACK_COALESCE_MASK;
-        NV_REG_DUP_THRESH:    dup_thresh <= w_data & NV_REG_DUP_THRESH_MASK;
-        NV_REG_QP_CAP:        qp_cap <= w_data & NV_REG_QP_CAP_MASK;
-        NV_REG_QP_SQ_BASE_LO: qp_sq_base_lo <= w_data & NV_REG_QP_SQ_BASE_LO_MASK;
-        NV_REG_QP_SQ_BASE_HI: qp_sq_base_hi <= w_data & NV_REG_QP_SQ_BASE_HI_MASK;
-        NV_REG_QP_RQ_BASE_LO: qp_rq_base_lo <= w_data & NV_REG_QP_RQ_BASE_LO_MASK;
-        NV_REG_QP_RQ_BASE_HI: qp_rq_base_hi <= w_data & NV_REG_QP_RQ_BASE_HI_MASK;
-        NV_REG_QP_RING_LOG:   qp_ring_log <= w_data & NV_REG_QP_RING_LOG_MASK;
-        NV_REG_QP_PEER_QPN:   qp_peer_qpn <= w_data & NV_REG_QP_PEER_QPN_MASK;
-        NV_REG_QP_PEER_IP:    qp_peer_ip <= w_data & NV_REG_QP_PEER_IP_MASK;
-        NV_REG_QP_MTU_LOG:    qp_mtu_log <= w_data & NV_REG_QP_MTU_LOG_MASK;
-        NV_REG_QP_SQ_PSN:     qp_sq_psn <= w_data & NV_REG_QP_SQ_PSN_MASK;
-        NV_REG_QP_RQ_PSN:     qp_rq_psn <= w_data & NV_REG_QP_RQ_PSN_MASK;
-        NV_REG_QP_CQ:         qp_cq <= w_data & NV_REG_QP_CQ_MASK;
-        NV_REG_QP_STAT_SEL:   qp_stat_sel <= w_data & NV_REG_QP_STAT_SEL_MASK;
-        NV_REG_CQ_BASE_LO:    cq_base_lo <= w_data & NV_REG_CQ_BASE_LO_MASK;
-        NV_REG_CQ_BASE_HI:    cq_base_hi <= w_data & NV_REG_CQ_BASE_HI_MASK;
-        NV_REG_CQ_LOG:        cq_log <= w_data & NV_REG_CQ_LOG_MASK;
-        NV_REG_CQ_STAT_SEL:   cq_stat_sel <= w_data[CQN_W-1:0];
-        default: begin
+      for (int i = 0; i < NUM_RW; i++) begin
+        rw_reg[i] <= RW_DEFS[i].reset;
+      end
+    end else if (start_write) begin
+      for (int i = 0; i < NUM_RW; i++) begin
+        if (aw_addr == RW_DEFS[i].addr) begin
+          rw_reg[i] <= w_data & RW_DEFS[i].mask;
         end
-      endcase
+      end
     end
   end
 
@@ -554,8 +487,8 @@ module nv_host_csr
     if (start_write) begin
       cq_setup          <= '0;
       cq_setup.cqn      <= w_data[NV_CQ_CMD_CQ_LSB+:CQN_W];
-      cq_setup.base     <= {cq_base_hi, cq_base_lo};
-      cq_setup.size_log <= cq_log[RING_LOG_W-1:0];
+      cq_setup.base     <= cq_base;
+      cq_setup.size_log <= cq_log;
       cq_db_cqn         <= db_cq_field[CQN_W-1:0];
       cq_db_ci          <= w_data[NV_CQ_DOORBELL_CI_LSB+:IDX_W];
     end
@@ -599,32 +532,20 @@ module nv_host_csr
   end
 
 `ifndef SYNTHESIS
-  a_bvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ));
-  a_rvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      s_axil_rdata
-  ) && $stable(
-      s_axil_rresp
-  ));
-  a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd
-  ));
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> state == S_RSP);
-  a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && s_axil_rvalid));
-  a_setup_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (state == S_CMD) || (state == S_RSP) |-> $stable(
-      setup
-  ));
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  property held(valid, ready, data);
+    valid && !ready |=> valid && $stable(data);
+  endproperty
+
+  a_bvalid_held: assert property (held(s_axil_bvalid, s_axil_bready, s_axil_bresp));
+  a_rvalid_held:
+  assert property (held(s_axil_rvalid, s_axil_rready, {s_axil_rdata, s_axil_rresp}));
+  a_rsp_expected: assert property (rsp_valid |-> state == S_RSP);
+  a_one_access: assert property (!(s_axil_bvalid && s_axil_rvalid));
+  a_setup_stable: assert property ((state == S_CMD) || (state == S_RSP) |-> $stable(setup));
 `endif
 
 endmodule

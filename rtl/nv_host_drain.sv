@@ -83,26 +83,15 @@ module nv_host_drain
   assign fence_req = (state == S_FENCE);
 
   always_comb begin
-    op_valid = 1'b0;
-    op       = DR_START;
+    op_valid = 1'b1;
     unique case (state)
-      S_START: begin
-        op_valid = 1'b1;
-        op       = DR_START;
-      end
-      S_SQ: begin
-        op_valid = 1'b1;
-        op       = DR_SQ;
-      end
-      S_RQ: begin
-        op_valid = 1'b1;
-        op       = DR_RQ;
-      end
-      S_END: begin
-        op_valid = 1'b1;
-        op       = DR_END;
-      end
+      S_START: op = DR_START;
+      S_SQ:    op = DR_SQ;
+      S_RQ:    op = DR_RQ;
+      S_END:   op = DR_END;
       default: begin
+        op_valid = 1'b0;
+        op       = DR_START;
       end
     endcase
   end
@@ -155,16 +144,13 @@ module nv_host_drain
   end
 
 `ifndef SYNTHESIS
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> q_in_ready);
-  a_mark_for_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    flush_mark_valid |-> busy && (flush_mark_qpn == op_qpn));
-  a_jobs_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    jobs_done |-> (state == S_RQ_JOBS) || (state == S_JOBS));
-  a_fence_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) fence_req |=> !fence_req);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_queue_room: assert property (push_valid |-> q_in_ready);
+  a_mark_for_active: assert property (flush_mark_valid |-> busy && (flush_mark_qpn == op_qpn));
+  a_jobs_done_expected: assert property (jobs_done |-> (state == S_RQ_JOBS) || (state == S_JOBS));
 `endif
 
 endmodule

@@ -337,9 +337,6 @@ module nv_host_qp
   logic              fetch_in_range;
   logic              qps_rdata;
   logic              fetch_rdata;
-  logic [QPN_AW-1:0] flag_waddr;
-
-  assign flag_waddr = sweeping ? sweep_qpn : s2_qpn[QPN_AW-1:0];
 
   nv_ram_1r1w #(
       .DEPTH(CFG.num_qp),
@@ -347,7 +344,7 @@ module nv_host_qp
   ) u_parser_ready (
       .clk  (clk),
       .we   (flag_we),
-      .waddr(flag_waddr),
+      .waddr(ram_waddr),
       .wdata(flag_parser),
       .re   (qps_rd_valid),
       .raddr(qps_rd_qpn[QPN_AW-1:0]),
@@ -360,7 +357,7 @@ module nv_host_qp
   ) u_fetch_ready (
       .clk  (clk),
       .we   (flag_we),
-      .waddr(flag_waddr),
+      .waddr(ram_waddr),
       .wdata(flag_fetch),
       .re   (fetch_rd_valid),
       .raddr(fetch_rd_qpn[QPN_AW-1:0]),
@@ -381,31 +378,35 @@ module nv_host_qp
   assign fetch_rd_ready = fetch_in_range && fetch_rdata;
 
   // S1: FORWARD AND DECIDE
-  word_t  cur;
-  word_t  nxt;
-  logic   n_we;
-  logic   n_flag_we;
-  logic   n_parser_bit;
-  logic   n_drain;
-  logic   n_work;
-  logic   n_rsp;
-  logic   n_ok;
-  logic   n_range;
-  range_t n_range_data;
-  logic   n_burst;
-  logic   n_refund;
-  burst_t n_burst_data;
-  logic   n_ev;
-  logic   n_ev_open;
-  logic   n_tmpl;
-  logic   n_rcv;
-  logic   n_rcv_open;
-  logic   n_db_ignored;
-  logic   n_refused;
-  plan_t  sq_plan;
-  plan_t  rq_plan;
-  plan_t  pick;
-  logic   pick_rq;
+  typedef struct packed {
+    logic we;
+    logic flag_we;
+    logic parser_bit;
+    logic drain;
+    logic work;
+    logic rsp;
+    logic ok;
+    logic range;
+    logic burst;
+    logic refund;
+    logic ev;
+    logic ev_open;
+    logic tmpl;
+    logic rcv;
+    logic rcv_open;
+    logic db_ignored;
+    logic refused;
+  } action_t;
+
+  word_t   cur;
+  word_t   nxt;
+  action_t action;
+  range_t  n_range_data;
+  burst_t  n_burst_data;
+  plan_t   sq_plan;
+  plan_t   rq_plan;
+  plan_t   pick;
+  logic    pick_rq;
 
   always_comb begin
     if (s1_hit2) begin
@@ -457,25 +458,9 @@ module nv_host_qp
     logic to_drain;
     idx_t span;
     nxt              = cur;
-    n_we             = 1'b0;
-    n_flag_we        = 1'b0;
-    n_parser_bit     = 1'b0;
-    n_drain          = 1'b0;
-    n_work           = 1'b0;
-    n_rsp            = 1'b0;
-    n_ok             = 1'b0;
-    n_range          = 1'b0;
+    action           = '0;
     n_range_data     = '0;
-    n_burst          = 1'b0;
-    n_refund         = 1'b0;
     n_burst_data     = '0;
-    n_ev             = 1'b0;
-    n_ev_open        = 1'b0;
-    n_tmpl           = 1'b0;
-    n_rcv            = 1'b0;
-    n_rcv_open       = 1'b0;
-    n_db_ignored     = 1'b0;
-    n_refused        = 1'b0;
     to_drain         = 1'b0;
     ready            = (cur.state == QPS_READY);
     live             = ready || (cur.state == QPS_DRAINING);
@@ -485,73 +470,67 @@ module nv_host_qp
 
     unique case (s1_op.kind)
       OP_OPEN: begin
-        n_rsp = 1'b1;
-        n_ok  = (cur.state == QPS_RESET);
-        if (n_ok) begin
-          nxt.sq_base = setup.sq_base[ADDR_W-1:BEAT_LOG];
-          nxt.rq_base = setup.rq_base[ADDR_W-1:BEAT_LOG];
-          nxt.sq_log  = setup.sq_log;
-          nxt.rq_log  = setup.rq_log;
-          nxt.send_cq = setup.send_cq;
-          nxt.recv_cq = setup.recv_cq;
-          nxt.state   = QPS_READY;
-          nxt.cause    = ST_OK;
-          nxt.sq_noted = 1'b0;
-          nxt.rq_turn  = 1'b0;
-          nxt.sq_pi    = '0;
-          nxt.sq_fi    = '0;
-          nxt.sq_ci    = '0;
-          nxt.rq_pi    = '0;
-          nxt.rq_fi    = '0;
-          nxt.rq_ci    = '0;
-          n_we        = 1'b1;
-          n_flag_we   = 1'b1;
-          n_ev        = 1'b1;
-          n_ev_open   = 1'b1;
-          n_tmpl      = 1'b1;
-          n_rcv       = 1'b1;
-          n_rcv_open  = 1'b1;
+        action.rsp = 1'b1;
+        action.ok  = (cur.state == QPS_RESET);
+        if (action.ok) begin
+          nxt             = '0;
+          nxt.sq_base     = setup.sq_base[ADDR_W-1:BEAT_LOG];
+          nxt.rq_base     = setup.rq_base[ADDR_W-1:BEAT_LOG];
+          nxt.sq_log      = setup.sq_log;
+          nxt.rq_log      = setup.rq_log;
+          nxt.send_cq     = setup.send_cq;
+          nxt.recv_cq     = setup.recv_cq;
+          nxt.state       = QPS_READY;
+          nxt.cause       = ST_OK;
+          nxt.listed      = cur.listed;
+          action.we       = 1'b1;
+          action.flag_we  = 1'b1;
+          action.ev       = 1'b1;
+          action.ev_open  = 1'b1;
+          action.tmpl     = 1'b1;
+          action.rcv      = 1'b1;
+          action.rcv_open = 1'b1;
         end else begin
-          n_refused = 1'b1;
+          action.refused = 1'b1;
         end
       end
 
       OP_RESET: begin
-        n_rsp = 1'b1;
-        n_ok  = ready || (cur.state == QPS_ERROR);
-        if (n_ok) begin
+        action.rsp = 1'b1;
+        action.ok  = ready || (cur.state == QPS_ERROR);
+        if (action.ok) begin
           to_drain  = 1'b1;
           nxt.cause = ST_OK;
         end else begin
-          n_refused = 1'b1;
+          action.refused = 1'b1;
         end
       end
 
       OP_STAT: begin
-        n_rsp = 1'b1;
-        n_ok  = 1'b1;
+        action.rsp = 1'b1;
+        action.ok  = 1'b1;
       end
 
       OP_SQ_DB, OP_RQ_DB: begin
-        n_rsp = 1'b1;
+        action.rsp = 1'b1;
         if (s1_op.kind == OP_SQ_DB) begin
-          n_ok = ready && sq_db_ok;
-          if (n_ok) begin
+          action.ok = ready && sq_db_ok;
+          if (action.ok) begin
             nxt.sq_pi = s1_op.idx;
           end
         end else begin
-          n_ok = ready && rq_db_ok;
-          if (n_ok) begin
+          action.ok = ready && rq_db_ok;
+          if (action.ok) begin
             nxt.rq_pi = s1_op.idx;
           end
         end
-        n_db_ignored = !n_ok;
-        n_we         = n_ok;
+        action.db_ignored = !action.ok;
+        action.we         = action.ok;
       end
 
       OP_OPEN_DONE: begin
-        n_flag_we = ready;
-        n_parser_bit = 1'b1;
+        action.flag_we    = ready;
+        action.parser_bit = 1'b1;
       end
 
       OP_ERROR, OP_SEND_ERROR: begin
@@ -561,14 +540,14 @@ module nv_host_qp
         end
         if (live && (s1_op.kind == OP_SEND_ERROR)) begin
           nxt.sq_noted = 1'b1;
-          n_we         = 1'b1;
+          action.we    = 1'b1;
         end
       end
 
       OP_SEND_DONE: begin
         if (live) begin
           span                  = s1_op.idx - cur.sq_ci;
-          n_range               = (span != '0);
+          action.range          = (span != '0);
           n_range_data.kind     = RG_SEND;
           n_range_data.cqn      = cur.send_cq;
           n_range_data.base     = cur.sq_base;
@@ -577,13 +556,13 @@ module nv_host_qp
           n_range_data.count    = span;
           n_range_data.lenerr   = s1_op.mask;
           nxt.sq_ci             = s1_op.idx;
-          n_we                  = 1'b1;
+          action.we             = 1'b1;
         end
       end
 
       OP_RECV_DONE: begin
         if (live) begin
-          n_range               = 1'b1;
+          action.range          = 1'b1;
           n_range_data.kind     = RG_RECV;
           n_range_data.cqn      = cur.recv_cq;
           n_range_data.base     = cur.rq_base;
@@ -593,7 +572,7 @@ module nv_host_qp
           n_range_data.bytes    = s1_op.bytes;
           n_range_data.status   = s1_op.status;
           nxt.rq_ci             = s1_op.idx + 1'b1;
-          n_we                  = 1'b1;
+          action.we             = 1'b1;
           if (ready && (s1_op.status == ST_DMA_ERROR)) begin
             to_drain  = 1'b1;
             nxt.cause = ST_DMA_ERROR;
@@ -602,9 +581,9 @@ module nv_host_qp
       end
 
       OP_FETCH: begin
-        n_we = 1'b1;
+        action.we = 1'b1;
         if (ready && pick.can) begin
-          n_burst              = 1'b1;
+          action.burst         = 1'b1;
           n_burst_data.qpn     = s1_op.qpn;
           n_burst_data.is_rq   = pick_rq;
           n_burst_data.first   = pick_rq ? cur.rq_fi : cur.sq_fi;
@@ -617,23 +596,23 @@ module nv_host_qp
           end else begin
             nxt.sq_fi = pick.next_fi;
           end
-          nxt.listed = pick.more || (pick_rq ? sq_plan.can : rq_plan.can);
-          n_work     = nxt.listed;
+          nxt.listed  = pick.more || (pick_rq ? sq_plan.can : rq_plan.can);
+          action.work = nxt.listed;
         end else begin
-          n_refund   = 1'b1;
-          nxt.listed = 1'b0;
+          action.refund = 1'b1;
+          nxt.listed    = 1'b0;
         end
       end
 
       OP_DRAIN_START: begin
-        n_ev  = 1'b1;
-        n_rcv = 1'b1;
+        action.ev  = 1'b1;
+        action.rcv = 1'b1;
       end
 
       // Both drain ranges are pushed even when empty, because each carries a mark.
       OP_DRAIN_SQ: begin
         span                  = cur.sq_pi - cur.sq_ci;
-        n_range               = 1'b1;
+        action.range          = 1'b1;
         n_range_data.kind     = RG_DRAIN_SEND;
         n_range_data.cqn      = cur.send_cq;
         n_range_data.base     = cur.sq_base;
@@ -644,12 +623,12 @@ module nv_host_qp
         n_range_data.mark     = 1'b1;
         nxt.sq_fi             = cur.sq_pi;
         nxt.sq_ci             = cur.sq_pi;
-        n_we                  = 1'b1;
+        action.we             = 1'b1;
       end
 
       OP_DRAIN_RQ: begin
         span                  = cur.rq_pi - cur.rq_ci;
-        n_range               = 1'b1;
+        action.range          = 1'b1;
         n_range_data.kind     = RG_DRAIN_RECV;
         n_range_data.cqn      = cur.recv_cq;
         n_range_data.base     = cur.rq_base;
@@ -660,13 +639,13 @@ module nv_host_qp
         n_range_data.mark     = 1'b1;
         nxt.rq_fi             = cur.rq_pi;
         nxt.rq_ci             = cur.rq_pi;
-        n_we                  = 1'b1;
+        action.we             = 1'b1;
       end
 
       OP_DRAIN_END: begin
-        nxt.state = (cur.cause == ST_OK) ? QPS_RESET : QPS_ERROR;
-        n_we      = 1'b1;
-        n_flag_we = 1'b1;
+        nxt.state      = (cur.cause == ST_OK) ? QPS_RESET : QPS_ERROR;
+        action.we      = 1'b1;
+        action.flag_we = 1'b1;
       end
 
       default: begin
@@ -674,16 +653,16 @@ module nv_host_qp
     endcase
 
     if (to_drain) begin
-      nxt.state = QPS_DRAINING;
-      n_we      = 1'b1;
-      n_flag_we = 1'b1;
-      n_drain   = 1'b1;
+      nxt.state      = QPS_DRAINING;
+      action.we      = 1'b1;
+      action.flag_we = 1'b1;
+      action.drain   = 1'b1;
     end
 
     if (relist) begin
-      nxt.listed = 1'b1;
-      n_work     = 1'b1;
-      n_we       = 1'b1;
+      nxt.listed  = 1'b1;
+      action.work = 1'b1;
+      action.we   = 1'b1;
     end
   end
 
@@ -713,21 +692,21 @@ module nv_host_qp
       s1_hit2          <= s0_valid && s1_valid && (s1_op.qpn == s0_op.qpn);
       s1_hit3          <= s0_valid && s2_valid && (s2_qpn == s0_op.qpn);
       s2_valid         <= s1_valid;
-      s2_we            <= s1_valid && n_we;
-      s2_flag_we       <= s1_valid && n_flag_we;
-      rsp_valid        <= s1_valid && n_rsp;
-      range_valid      <= s1_valid && n_range;
-      burst_valid      <= s1_valid && n_burst;
-      burst_refund     <= s1_valid && n_refund;
-      ev_valid         <= s1_valid && n_ev;
-      tmpl_wr_valid    <= s1_valid && n_tmpl;
-      rcv_init_valid   <= s1_valid && n_rcv;
-      drain_push_valid <= s1_valid && n_drain;
-      work_push        <= s1_valid && n_work;
+      s2_we            <= s1_valid && action.we;
+      s2_flag_we       <= s1_valid && action.flag_we;
+      rsp_valid        <= s1_valid && action.rsp;
+      range_valid      <= s1_valid && action.range;
+      burst_valid      <= s1_valid && action.burst;
+      burst_refund     <= s1_valid && action.refund;
+      ev_valid         <= s1_valid && action.ev;
+      tmpl_wr_valid    <= s1_valid && action.tmpl;
+      rcv_init_valid   <= s1_valid && action.rcv;
+      drain_push_valid <= s1_valid && action.drain;
+      work_push        <= s1_valid && action.work;
       fetch_err_done   <= s1_valid && (s1_op.qpn == fetch_err_qpn) &&
                           ((s1_op.kind == OP_ERROR) || (s1_op.kind == OP_SEND_ERROR));
-      cnt_db_ignored   <= s1_valid && n_db_ignored;
-      cnt_cmd_refused  <= s1_valid && n_refused;
+      cnt_db_ignored   <= s1_valid && action.db_ignored;
+      cnt_cmd_refused  <= s1_valid && action.refused;
     end
   end
 
@@ -736,10 +715,10 @@ module nv_host_qp
     s2_kind                <= s1_op.kind;
     s2_qpn                 <= s1_op.qpn;
     s2_word                <= nxt;
-    s2_parser_bit          <= n_parser_bit;
+    s2_parser_bit          <= action.parser_bit;
     s2_fetch_bit           <= (nxt.state == QPS_READY);
     s3_word                <= s2_word;
-    rsp.ok                 <= n_ok;
+    rsp.ok                 <= action.ok;
     rsp.state              <= cur.state;
     rsp.cause              <= cur.cause;
     range                  <= n_range_data;
@@ -749,51 +728,42 @@ module nv_host_qp
     ev                     <= '0;
     ev.kind                <= EV_QP_CMD;
     ev.qpn                 <= s1_op.qpn;
-    ev.body.qp_cmd.op      <= n_ev_open ? QPC_OPEN : QPC_FLUSH;
-    ev.body.qp_cmd.mtu_log <= n_ev_open ? setup.mtu_log : '0;
-    ev.body.qp_cmd.snd_psn <= n_ev_open ? setup.sq_psn : '0;
+    ev.body.qp_cmd.op      <= action.ev_open ? QPC_OPEN : QPC_FLUSH;
+    ev.body.qp_cmd.mtu_log <= action.ev_open ? setup.mtu_log : '0;
+    ev.body.qp_cmd.snd_psn <= action.ev_open ? setup.sq_psn : '0;
     tmpl_wr.qpn            <= s1_op.qpn;
     tmpl_wr.peer_qpn       <= setup.peer_qpn;
     tmpl_wr.peer_ip        <= setup.peer_ip;
     tmpl_wr.mtu_log        <= setup.mtu_log;
     rcv_init.qpn           <= s1_op.qpn;
-    rcv_init.open          <= n_rcv_open;
-    rcv_init.rcv_psn       <= n_rcv_open ? setup.rq_psn : '0;
+    rcv_init.open          <= action.rcv_open;
+    rcv_init.rcv_psn       <= action.rcv_open ? setup.rq_psn : '0;
   end
 
 `ifndef SYNTHESIS
-  a_no_op_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !s0_valid);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_no_op_in_sweep: assert property (sweeping |-> !s0_valid);
   // Only fetched send entries complete, and receive completions come in RQ order
-  a_send_done_fetched :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && (s1_op.kind == OP_SEND_DONE) && live_state(
-      cur.state
-  ) |-> (idx_t'(s1_op.idx - cur.sq_ci) <= idx_t'(cur.sq_fi - cur.sq_ci)));
-  a_recv_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && (s1_op.kind == OP_RECV_DONE) && live_state(
-      cur.state
-  ) |-> (s1_op.idx == cur.rq_ci) && (cur.rq_ci != cur.rq_fi));
-  a_recv_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && ((s1_op.kind == OP_RECV_DONE) || (s1_op.kind == OP_SEND_DONE)) |->
-    live_state(
-      cur.state
-  ));
-  a_fetch_listed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && (s1_op.kind == OP_FETCH) |-> cur.listed);
-  a_slots_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && live_state(
-      cur.state
-  ) |-> (idx_t'(cur.sq_fi - cur.sq_ci) <= IDX_W'(SLOTS)) &&
-      (idx_t'(cur.rq_fi - cur.rq_ci) <= IDX_W'(SLOTS)));
-  a_drain_ops_draining :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && ((s1_op.kind == OP_DRAIN_START) || (s1_op.kind == OP_DRAIN_SQ) ||
-                 (s1_op.kind == OP_DRAIN_RQ) || (s1_op.kind == OP_DRAIN_END)) |->
-    cur.state == QPS_DRAINING);
+  a_send_done_fetched:
+  assert property (s1_valid && (s1_op.kind == OP_SEND_DONE) && live_state(cur.state) |->
+    (idx_t'(s1_op.idx - cur.sq_ci) <= idx_t'(cur.sq_fi - cur.sq_ci)));
+  a_recv_in_order:
+  assert property (s1_valid && (s1_op.kind == OP_RECV_DONE) && live_state(cur.state) |->
+    (s1_op.idx == cur.rq_ci) && (cur.rq_ci != cur.rq_fi));
+  a_recv_live:
+  assert property (s1_valid && ((s1_op.kind == OP_RECV_DONE) || (s1_op.kind == OP_SEND_DONE)) |->
+    live_state(cur.state));
+  a_fetch_listed: assert property (s1_valid && (s1_op.kind == OP_FETCH) |-> cur.listed);
+  a_slots_bound:
+  assert property (s1_valid && live_state(cur.state) |->
+    (idx_t'(cur.sq_fi - cur.sq_ci) <= IDX_W'(SLOTS)) &&
+    (idx_t'(cur.rq_fi - cur.rq_ci) <= IDX_W'(SLOTS)));
+  a_drain_ops_draining:
+  assert property (s1_valid && ((s1_op.kind == OP_DRAIN_START) || (s1_op.kind == OP_DRAIN_SQ) ||
+    (s1_op.kind == OP_DRAIN_RQ) || (s1_op.kind == OP_DRAIN_END)) |-> cur.state == QPS_DRAINING);
 `endif
 
 endmodule

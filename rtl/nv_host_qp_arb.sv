@@ -237,37 +237,23 @@ module nv_host_qp_arb
 
 
 `ifndef SYNTHESIS
-  a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}
-  ));
-  a_pulse_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_held |-> g_err);
-  a_cmpl_err_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmpl_err_valid && !cmpl_err_ready |=> cmpl_err_valid && $stable(
-      cmpl_err_qpn
-  ));
-  a_work_room :
-  assert property (@(posedge clk) disable iff (!rst_n) work_push |-> work_in_ready);
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd
-  ));
-  a_cq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cq_req_valid && !cq_req_ready |=> cq_req_valid && $stable(
-      cq_req
-  ));
-  a_rcq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rcq_req_valid && !rcq_req_ready |=> rcq_req_valid && $stable(
-      rcq_req
-  ));
-  a_fatal_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cq_req_valid && (cq_req.kind == CR_FATAL) |-> cq_req.status != ST_OK);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  property held(valid, ready, data);
+    valid && !ready |=> valid && $stable(data);
+  endproperty
+
+  a_one_grant: assert property ($onehot0({g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}));
+  a_pulse_taken: assert property (gen_held |-> g_err);
+  a_cmpl_err_stable: assert property (held(cmpl_err_valid, cmpl_err_ready, cmpl_err_qpn));
+  a_work_room: assert property (work_push |-> work_in_ready);
+  a_cmd_stable: assert property (held(cmd_valid, cmd_ready, cmd));
+  a_cq_stable: assert property (held(cq_req_valid, cq_req_ready, cq_req));
+  a_rcq_stable: assert property (held(rcq_req_valid, rcq_req_ready, rcq_req));
+  a_fatal_has_cause:
+  assert property (cq_req_valid && (cq_req.kind == CR_FATAL) |-> cq_req.status != ST_OK);
 `endif
 
 endmodule

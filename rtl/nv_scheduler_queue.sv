@@ -93,12 +93,13 @@ module nv_scheduler_queue #(
   );
 
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> (32'(ram_count) < DEPTH));
-  a_head_takes :
-  assert property (@(posedge clk) disable iff (!rst_n) head_push |-> head_in_ready);
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_no_overflow: assert property (ram_we |-> (32'(ram_count) < DEPTH));
+  a_head_takes: assert property (head_push |-> head_in_ready);
+  a_pop_valid: assert property (head_pop |-> head_valid);
 `endif
 
 endmodule

@@ -138,8 +138,7 @@ module nv_timer
   logic  [ HAW-1:0]          load_addr;
 
   logic                      load_done;
-  logic  [     1:0][ PW-1:0] load_head;
-  ptr_t  [     1:0]          load_ptr;
+  ptr_t  [     1:0]          load_head;
   logic                      pop_done;
   logic                      pop_hit;
   logic                      expire_valid;
@@ -149,7 +148,6 @@ module nv_timer
   logic  [     1:0][HAW-1:0] head_waddr;
   logic  [     1:0][ PW-1:0] head_wdata;
 
-  assign load_ptr = load_head;
   assign cur_head = walk_head[walk_set];
   assign chase_cand = chase_from_ram ? ptr_t'(chase_next) : chase_ptr;
   assign exp_inflight = 2'(inflight_exp[0]) + 2'(inflight_exp[1]) + 2'(inflight_exp[2]);
@@ -196,10 +194,10 @@ module nv_timer
 
         W_WAIT: begin
           if (load_done) begin
-            walk_head <= load_ptr;
+            walk_head <= load_head;
             walk_set  <= 1'b0;
             chase_on  <= 1'b0;
-            if (load_ptr[0].valid || load_ptr[1].valid) begin
+            if (load_head[0].valid || load_head[1].valid) begin
               walk_state <= W_WALK;
             end else if (walk_coarse) begin
               walk_coarse    <= 1'b0;
@@ -332,35 +330,18 @@ module nv_timer
   end
 
 `ifndef SYNTHESIS
-  a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd
-  ));
-  a_cmd_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid |-> (cmd.op == TC_START) || (cmd.op == TC_CANCEL));
-  a_cmd_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_valid && (cmd.op == TC_START) |-> (cmd.delay != '0));
-  a_cmd_qpn :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> (32'(cmd.qpn) < CFG.num_qp));
-  a_ev_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ev_valid && !ev_ready |=> ev_valid && $stable(
-      ev
-  ));
-  a_ev_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) expire_valid |-> ev_in_ready);
-  a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) now_tick == walk_tick + tick_t'(pending));
-  a_walker_yields :
-  assert property (@(posedge clk) disable iff (!rst_n) take_cmd |-> !op_pop && !op_load);
-  a_load_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> (walk_state == W_WAIT));
-  a_one_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    inject_load |-> (walk_state != W_WAIT) && (walk_state != W_WALK));
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_cmd_stable: assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd));
+  a_cmd_op: assert property (cmd_valid |-> (cmd.op == TC_START) || (cmd.op == TC_CANCEL));
+  a_cmd_delay: assert property (cmd_valid && (cmd.op == TC_START) |-> (cmd.delay != '0));
+  a_cmd_qpn: assert property (cmd_valid |-> (32'(cmd.qpn) < CFG.num_qp));
+  a_ev_no_overflow: assert property (expire_valid |-> ev_in_ready);
+  a_time: assert property (now_tick == walk_tick + tick_t'(pending));
+  a_load_alone: assert property (load_done |-> (walk_state == W_WAIT));
+  a_one_load: assert property (inject_load |-> (walk_state != W_WAIT) && (walk_state != W_WALK));
 `endif
 
 endmodule

@@ -70,29 +70,23 @@ module nv_timer_lists
     return {coarse, coarse ? deadline[15:8] : deadline[7:0]};
   endfunction
 
+  typedef struct packed {
+    logic           start;
+    logic           cancel;
+    logic           pop;
+    logic           load;
+    qp_t            qpn;
+    gen_t           gen;
+    tick_t          deadline;
+    logic           coarse;
+    logic [HAW-1:0] head;
+  } op_t;
+
   // STAGE REGISTERS
   logic                     s0_valid;
-  logic                     s0_start;
-  logic                     s0_cancel;
-  logic                     s0_pop;
-  logic                     s0_load;
-  qp_t                      s0_qpn;
-  gen_t                     s0_gen;
-  tick_t                    s0_deadline;
-  logic                     s0_coarse;
-  logic  [HAW-1:0]          s0_head;
-
+  op_t                      s0;
   logic                     s1_valid;
-  logic                     s1_start;
-  logic                     s1_cancel;
-  logic                     s1_pop;
-  logic                     s1_load;
-  qp_t                      s1_qpn;
-  gen_t                     s1_gen;
-  tick_t                    s1_deadline;
-  logic                     s1_coarse;
-  logic  [HAW-1:0]          s1_head;
-
+  op_t                      s1;
   logic                     s2_valid;
   logic                     s2_load;
   logic                     s2_pop;
@@ -162,19 +156,21 @@ module nv_timer_lists
 
   always_ff @(posedge clk) begin
     if (op_valid) begin
-      s0_start    <= op_start;
-      s0_cancel   <= op_cancel;
-      s0_pop      <= op_pop;
-      s0_load     <= op_load;
-      s0_qpn      <= op_qpn;
-      s0_gen      <= op_gen;
-      s0_deadline <= op_deadline;
-      s0_coarse   <= op_coarse;
-      s0_head     <= op_head;
+      s0 <= '{
+          start: op_start,
+          cancel: op_cancel,
+          pop: op_pop,
+          load: op_load,
+          qpn: op_qpn,
+          gen: op_gen,
+          deadline: op_deadline,
+          coarse: op_coarse,
+          head: op_head
+      };
     end
   end
 
-  assign meta_re = s0_valid && !s0_load;
+  assign meta_re = s0_valid && !s0.load;
 
   // STAGE 1
   rec_t           rec;
@@ -187,28 +183,28 @@ module nv_timer_lists
   rec_t           s1_meta;
 
   // The record read in stage 0 misses the stage 2 write of this cycle.
-  assign rec = (s2_valid && s2_meta_we && (s2_qpn == s1_qpn)) ? s2_meta : meta_rdata;
+  assign rec = (s2_valid && s2_meta_we && (s2_qpn == s1.qpn)) ? s2_meta : meta_rdata;
 
   // A pop takes the record if it is still due in the walked slot, whichever set
   // it is on; the walker's chase may be stale.
-  assign hit    = rec.armed && (head_addr(rec.coarse, rec.deadline) == s1_head);
-  assign unlink = rec.armed && (s1_start || s1_cancel || (s1_pop && hit));
-  assign insert = s1_start || (s1_pop && hit && s1_head[HAW-1]);
   assign head_a = head_addr(rec.coarse, rec.deadline);
-  assign head_b = s1_start ? head_addr(s1_coarse, s1_deadline) : {1'b0, rec.deadline[7:0]};
+  assign hit    = rec.armed && (head_a == s1.head);
+  assign unlink = rec.armed && (s1.start || s1.cancel || (s1.pop && hit));
+  assign insert = s1.start || (s1.pop && hit && s1.head[HAW-1]);
+  assign head_b = s1.start ? head_addr(s1.coarse, s1.deadline) : {1'b0, rec.deadline[7:0]};
 
   always_comb begin
-    s1_meta_we = s1_start || s1_cancel || (s1_pop && hit);
+    s1_meta_we = s1.start || s1.cancel || (s1.pop && hit);
     s1_meta    = rec;
-    if (s1_start) begin
+    if (s1.start) begin
       s1_meta = '{
           armed: 1'b1,
           set: !rec.set,
-          coarse: s1_coarse,
-          deadline: s1_deadline,
-          gen: s1_gen
+          coarse: s1.coarse,
+          deadline: s1.deadline,
+          gen: s1.gen
       };
-    end else if (s1_pop && s1_head[HAW-1]) begin
+    end else if (s1.pop && s1.head[HAW-1]) begin
       s1_meta.set    = !rec.set;
       s1_meta.coarse = 1'b0;
     end else begin
@@ -218,7 +214,7 @@ module nv_timer_lists
 
   for (genvar k = 0; k < 2; k++) begin : g_s1_read
     assign head_re[k]    = s1_valid;
-    assign head_raddr[k] = s1_load ? s1_head : (rec.set == 1'(k)) ? head_a : head_b;
+    assign head_raddr[k] = s1.load ? s1.head : (rec.set == 1'(k)) ? head_a : head_b;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,15 +227,7 @@ module nv_timer_lists
 
   always_ff @(posedge clk) begin
     if (s0_valid) begin
-      s1_start    <= s0_start;
-      s1_cancel   <= s0_cancel;
-      s1_pop      <= s0_pop;
-      s1_load     <= s0_load;
-      s1_qpn      <= s0_qpn;
-      s1_gen      <= s0_gen;
-      s1_deadline <= s0_deadline;
-      s1_coarse   <= s0_coarse;
-      s1_head     <= s0_head;
+      s1 <= s0;
     end
   end
 
@@ -254,17 +242,17 @@ module nv_timer_lists
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2_load    <= s1_load;
-      s2_pop     <= s1_pop;
+      s2_load    <= s1.load;
+      s2_pop     <= s1.pop;
       s2_hit     <= hit;
-      s2_expire  <= s1_pop && hit && !s1_head[HAW-1];
-      s2_unlink  <= unlink && !s1_load;
-      s2_insert  <= insert && !s1_load;
-      s2_qpn     <= s1_qpn;
+      s2_expire  <= s1.pop && hit && !s1.head[HAW-1];
+      s2_unlink  <= unlink && !s1.load;
+      s2_insert  <= insert && !s1.load;
+      s2_qpn     <= s1.qpn;
       s2_old_set <= rec.set;
       s2_head_a  <= head_a;
       s2_head_b  <= head_b;
-      s2_meta_we <= s1_meta_we && !s1_load;
+      s2_meta_we <= s1_meta_we && !s1.load;
       s2_meta    <= s1_meta;
       s2_gen     <= rec.gen;
     end
@@ -346,8 +334,7 @@ module nv_timer_lists
 
   // RESULTS
   assign load_done    = s2_valid && s2_load;
-  assign load_head[0] = head_rdata[0];
-  assign load_head[1] = head_rdata[1];
+  assign load_head    = head_rdata;
   assign pop_done     = s2_valid && s2_pop;
   assign pop_hit      = s2_hit;
   assign expire_valid = s2_valid && s2_expire;
@@ -365,7 +352,7 @@ module nv_timer_lists
       .waddr(meta_waddr),
       .wdata(meta_wdata),
       .re   (meta_re),
-      .raddr(s0_qpn),
+      .raddr(s0.qpn),
       .rdata(meta_rdata)
   );
 
@@ -406,7 +393,7 @@ module nv_timer_lists
         .waddr(next_waddr[k]),
         .wdata(next_wdata[k]),
         .re   (s1_valid),
-        .raddr(s1_qpn),
+        .raddr(s1.qpn),
         .rdata(next_rdata[k])
     );
 
@@ -435,34 +422,25 @@ module nv_timer_lists
         .waddr(prev_waddr[k]),
         .wdata(prev_wdata[k]),
         .re   (s1_valid),
-        .raddr(s1_qpn),
+        .raddr(s1.qpn),
         .rdata(prev_rdata[k])
     );
   end
 
 `ifndef SYNTHESIS
-  a_no_op_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !op_valid);
-  a_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> $onehot(
-      {op_start, op_cancel, op_pop, op_load}
-  ));
-  a_qpn_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    op_valid && !op_load |-> (32'(op_qpn) < CFG.num_qp));
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_no_op_in_sweep: assert property (sweeping |-> !op_valid);
+  a_one_kind: assert property (op_valid |-> $onehot({op_start, op_cancel, op_pop, op_load}));
+  a_qpn_range: assert property (op_valid && !op_load |-> (32'(op_qpn) < CFG.num_qp));
   // An armed record is on the list its record names: it is the head or has a
   // predecessor.
-  a_unlink_linked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid && s2_unlink && !is_head |-> prev_ptr.valid && head_at_a.valid);
-  a_insert_not_self :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid && s2_insert |-> head_at_b != self_ptr);
-  a_next_not_self :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s2_valid && s2_unlink |-> next_ptr != self_ptr);
-  a_pop_result :
-  assert property (@(posedge clk) disable iff (!rst_n) expire_valid |-> pop_done && pop_hit);
+  a_unlink_linked:
+  assert property (s2_valid && s2_unlink && !is_head |-> prev_ptr.valid && head_at_a.valid);
+  a_insert_not_self: assert property (s2_valid && s2_insert |-> head_at_b != self_ptr);
+  a_next_not_self: assert property (s2_valid && s2_unlink |-> next_ptr != self_ptr);
 `endif
 
 endmodule

@@ -107,10 +107,18 @@ it. A frame accepted consumes exactly one credit, used by the RX_ACK or by
 placement's RX_DATA for that packet.
 
 Room is taken at the first beat. An ACK takes one of 8 ACK slots. A data
-frame takes one of 8 header slots and ceil((L2 + total length) / 128) beats.
+frame takes one of ``rx_fifo_beats`` header slots and
+ceil((L2 + total length) / 128) beats. Every frame with a payload takes a
+beat, so the header slots can run out first only for frames without one.
 Padding beats after the IPv4 datagram are not forwarded, and ``beat.last``
 marks the datagram's last beat. A data payload over 4,096 bytes is
 malformed. DF and the reserved flag bit are not checked.
+
+The header slots are a RAM with a registered read behind a two-entry output
+FIFO. A header goes straight to the output FIFO while the RAM holds none, and
+a backlog is read ahead from the RAM, one header a cycle either way. A burst
+of 128 back-to-back one-beat frames therefore fits even when placement takes
+none of it.
 
 .. list-table:: Parser latencies (cycles after the beat at the port)
    :header-rows: 1

@@ -2,11 +2,7 @@
 module nv_rx_parser
   import nv_pkg::*;
 #(
-    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
-    parameter type cred_req_t = nv_credit_req_t,
-    parameter type event_t = nv_event_t,
-    parameter type pkt_t = nv_rx_pkt_t,
-    parameter type beat_t = nv_rx_beat_t
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -29,23 +25,23 @@ module nv_rx_parser
     input  logic qps_rd_ready,
 
     // Event credit, answered two cycles later
-    output logic      cred_req_valid,
-    output cred_req_t cred_req,
-    input  logic      cred_rsp_valid,
-    input  logic      cred_rsp_ok,
+    output logic           cred_req_valid,
+    output nv_credit_req_t cred_req,
+    input  logic           cred_rsp_valid,
+    input  logic           cred_rsp_ok,
 
     // RX_ACK events
-    output logic   ack_ev_valid,
-    input  logic   ack_ev_ready,
-    output event_t ack_ev,
+    output logic      ack_ev_valid,
+    input  logic      ack_ev_ready,
+    output nv_event_t ack_ev,
 
     // Data packet headers and frame beats to placement
-    output logic  pkt_valid,
-    input  logic  pkt_ready,
-    output pkt_t  pkt,
-    output logic  beat_valid,
-    input  logic  beat_ready,
-    output beat_t beat,
+    output logic        pkt_valid,
+    input  logic        pkt_ready,
+    output nv_rx_pkt_t  pkt,
+    output logic        beat_valid,
+    input  logic        beat_ready,
+    output nv_rx_beat_t beat,
 
     output nv_cnt_vec_t cnt_inc
 );
@@ -54,7 +50,7 @@ module nv_rx_parser
   localparam int unsigned ROOM_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned MAX_BEATS = (22 + 60 + 8 + 16 + 4096 + KEEP_W - 1) / KEEP_W;
   localparam int unsigned NEED_W = $clog2(MAX_BEATS + 1);
-  localparam int unsigned HDR_DEPTH = 8;
+  localparam int unsigned HDR_DEPTH = FIFO_DEPTH;  // a header for every frame FIFO beat
   localparam int unsigned ACK_DEPTH = 8;
   localparam int unsigned HCW = $clog2(HDR_DEPTH + 1);
   localparam int unsigned ACW = $clog2(ACK_DEPTH + 1);
@@ -69,39 +65,23 @@ module nv_rx_parser
     DROP_UNKNOWN_QP
   } drop_e;
 
-  // What the first beat tells about a frame, kept to its last beat
-  typedef struct packed {
-    logic              full;           // no room at the first beat
-    logic              malformed;
-    logic              qp_ok;          // QPN in range and QP ready
-    logic              res_ack;        // holds an ACK FIFO slot
-    logic              res_hdr;        // holds a header FIFO slot
-    logic [NEED_W-1:0] res_beats;      // frame FIFO beats held
-    logic [16:0]       datagram_end;
-    qpn_t              qpn;
-    nv_opcode_e        opcode;
-    psn_t              psn;
-    msn_t              msn;
-    logic [31:0]       offset;
-    sack_t             sack;
-    logic [12:0]       payload_len;
-    logic [6:0]        payload_start;
-  } frame_t;
-
   // What the verdict stage needs of a frame
   typedef struct packed {
-    logic              res_ack;
-    logic              res_hdr;
-    logic [NEED_W-1:0] res_beats;
-    qpn_t              qpn;
-    nv_opcode_e        opcode;
-    psn_t              psn;
-    msn_t              msn;
-    logic [31:0]       offset;
+    logic              res_ack;    // holds an ACK FIFO slot
+    logic              res_hdr;    // holds a header FIFO slot
+    logic [NEED_W-1:0] res_beats;  // frame FIFO beats held
+    nv_rx_pkt_t        pkt;
     sack_t             sack;
-    logic [12:0]       payload_len;
-    logic [6:0]        payload_start;
   } post_t;
+
+  // What the first beat tells about a frame, kept to its last beat
+  typedef struct packed {
+    logic        full;       // no room at the first beat
+    logic        malformed;
+    logic        qp_ok;      // QPN in range and QP ready
+    logic [16:0] datagram_end;
+    post_t       post;
+  } frame_t;
 
   typedef struct packed {
     qpn_t  qpn;
@@ -144,45 +124,33 @@ module nv_rx_parser
   end
 
   // HEADER STAGES
-  logic                    hdr_malformed;
-  logic                    hdr_is_ack;
-  logic                    hdr_is_data;
-  logic                    hdr_qpn_known;
-  qpn_t                    hdr_qpn;
-  nv_opcode_e              hdr_opcode;
-  psn_t                    hdr_psn;
-  msn_t                    hdr_msn;
-  logic       [      31:0] hdr_offset;
-  sack_t                   hdr_sack;
-  logic       [      12:0] hdr_payload_len;
-  logic       [       6:0] hdr_payload_start;
-  logic       [NEED_W-1:0] hdr_need_beats;
-  logic       [      16:0] hdr_datagram_end;
+  logic              hdr_malformed;
+  logic              hdr_is_ack;
+  logic              hdr_is_data;
+  logic              hdr_qpn_known;
+  nv_rx_pkt_t        hdr_pkt;
+  sack_t             hdr_sack;
+  logic [NEED_W-1:0] hdr_need_beats;
+  logic [      16:0] hdr_datagram_end;
 
   nv_rx_parser_hdr #(
       .CFG(CFG)
   ) u_hdr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .udp_port         (csr.udp_port),
-      .in_valid         (take_first),
-      .in_data          (rx_tdata),
-      .qps_rd_valid     (qps_rd_valid),
-      .qps_rd_qpn       (qps_rd_qpn),
-      .hdr_malformed    (hdr_malformed),
-      .hdr_is_ack       (hdr_is_ack),
-      .hdr_is_data      (hdr_is_data),
-      .hdr_qpn_known    (hdr_qpn_known),
-      .hdr_qpn          (hdr_qpn),
-      .hdr_opcode       (hdr_opcode),
-      .hdr_psn          (hdr_psn),
-      .hdr_msn          (hdr_msn),
-      .hdr_offset       (hdr_offset),
-      .hdr_sack         (hdr_sack),
-      .hdr_payload_len  (hdr_payload_len),
-      .hdr_payload_start(hdr_payload_start),
-      .hdr_need_beats   (hdr_need_beats),
-      .hdr_datagram_end (hdr_datagram_end)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .udp_port        (csr.udp_port),
+      .in_valid        (take_first),
+      .in_data         (rx_tdata),
+      .qps_rd_valid    (qps_rd_valid),
+      .qps_rd_qpn      (qps_rd_qpn),
+      .hdr_malformed   (hdr_malformed),
+      .hdr_is_ack      (hdr_is_ack),
+      .hdr_is_data     (hdr_is_data),
+      .hdr_qpn_known   (hdr_qpn_known),
+      .hdr_pkt         (hdr_pkt),
+      .hdr_sack        (hdr_sack),
+      .hdr_need_beats  (hdr_need_beats),
+      .hdr_datagram_end(hdr_datagram_end)
   );
 
   // BEAT STAGES 1 AND 2
@@ -257,24 +225,19 @@ module nv_rx_parser
     end
   end
 
-  always_comb begin
-    cur               = '0;
-    cur.full          = cur_full;
-    cur.malformed     = hdr_malformed;
-    cur.qp_ok         = hdr_qpn_known && qps_rd_ready;
-    cur.res_ack       = hdr_is_ack && !cur_full;
-    cur.res_hdr       = hdr_is_data && !cur_full;
-    cur.res_beats     = cur_full ? '0 : hdr_need_beats;
-    cur.datagram_end  = hdr_datagram_end;
-    cur.qpn           = hdr_qpn;
-    cur.opcode        = hdr_opcode;
-    cur.psn           = hdr_psn;
-    cur.msn           = hdr_msn;
-    cur.offset        = hdr_offset;
-    cur.sack          = hdr_sack;
-    cur.payload_len   = hdr_payload_len;
-    cur.payload_start = hdr_payload_start;
-  end
+  assign cur = '{
+          full: cur_full,
+          malformed: hdr_malformed,
+          qp_ok: hdr_qpn_known && qps_rd_ready,
+          datagram_end: hdr_datagram_end,
+          post: '{
+              res_ack: hdr_is_ack && !cur_full,
+              res_hdr: hdr_is_data && !cur_full,
+              res_beats: cur_full ? '0 : hdr_need_beats,
+              pkt: hdr_pkt,
+              sack: hdr_sack
+          }
+      };
 
   assign view    = r2_first ? cur : frm;
   assign reserve = r2_valid && r2_first;
@@ -295,8 +258,8 @@ module nv_rx_parser
   end
 
   // Beats past the datagram end (Ethernet padding) are not stored.
-  assign store      = (view.res_beats != '0) && (NEED_W'(r2_idx) < view.res_beats);
-  assign store_last = (NEED_W'(r2_idx) == view.res_beats - 1'b1);
+  assign store      = (view.post.res_beats != '0) && (NEED_W'(r2_idx) < view.post.res_beats);
+  assign store_last = (NEED_W'(r2_idx) == view.post.res_beats - 1'b1);
 
   always_ff @(posedge clk) begin
     if (reserve) begin
@@ -313,95 +276,62 @@ module nv_rx_parser
     end
   end
 
-  cred_req_t cred_req_next;
-
-  always_comb begin
-    cred_req_next     = '0;
-    cred_req_next.qpn = view.qpn;
-  end
-
   always_ff @(posedge clk) begin
-    cred_req <= cred_req_next;
+    cred_req <= '{qpn: view.post.pkt.qpn};
   end
 
   // STAGES 3 TO 5
   // Beats wait here for the credit answer, so a frame's verdict comes with its
   // last beat and no later beat is written before a rollback.
-  logic  r3_valid;
-  logic  r4_valid;
-  logic  r5_valid;
-  logic  r3_last;
-  logic  r4_last;
-  logic  r5_last;
-  logic  r3_store;
-  logic  r4_store;
-  logic  r5_store;
-  logic  r3_store_last;
-  logic  r4_store_last;
-  logic  r5_store_last;
-  drop_e r3_drop;
-  drop_e r4_drop;
-  drop_e r5_drop;
-  post_t r3_frame;
-  post_t r4_frame;
-  post_t r5_frame;
-  post_t post;
+  localparam int unsigned WAIT_STAGES = 3;
 
-  assign post = '{
-          res_ack: view.res_ack,
-          res_hdr: view.res_hdr,
-          res_beats: view.res_beats,
-          qpn: view.qpn,
-          opcode: view.opcode,
-          psn: view.psn,
-          msn: view.msn,
-          offset: view.offset,
-          sack: view.sack,
-          payload_len: view.payload_len,
-          payload_start: view.payload_start
-      };
-  logic [DATA_W-1:0] r3_data;
-  logic [DATA_W-1:0] r4_data;
-  logic [DATA_W-1:0] r5_data;
+  typedef struct packed {
+    logic              last;
+    logic              store;
+    logic              store_last;
+    drop_e             drop;
+    post_t             frame;
+    logic [DATA_W-1:0] data;
+  } wait_t;
+
+  logic [WAIT_STAGES-1:0] wait_valid;
+  wait_t                  wait_beat [WAIT_STAGES];
+  logic                   r5_valid;
+  logic                   r5_last;
+  logic                   r5_store;
+  logic                   r5_store_last;
+  drop_e                  r5_drop;
+  post_t                  r5_frame;
+  logic [     DATA_W-1:0] r5_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r3_valid <= 1'b0;
-      r4_valid <= 1'b0;
-      r5_valid <= 1'b0;
+      wait_valid <= '0;
     end else begin
-      r3_valid <= r2_valid;
-      r4_valid <= r3_valid;
-      r5_valid <= r4_valid;
+      wait_valid <= {wait_valid[WAIT_STAGES-2:0], r2_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     if (r2_valid) begin
-      r3_last       <= r2_last;
-      r3_store      <= store;
-      r3_store_last <= store_last;
-      r3_drop       <= drop;
-      r3_frame      <= post;
-      r3_data       <= r2_data;
+      wait_beat[0] <= '{
+          last: r2_last,
+          store: store,
+          store_last: store_last,
+          drop: drop,
+          frame: view.post,
+          data: r2_data
+      };
     end
-    if (r3_valid) begin
-      r4_last       <= r3_last;
-      r4_store      <= r3_store;
-      r4_store_last <= r3_store_last;
-      r4_drop       <= r3_drop;
-      r4_frame      <= r3_frame;
-      r4_data       <= r3_data;
-    end
-    if (r4_valid) begin
-      r5_last       <= r4_last;
-      r5_store      <= r4_store;
-      r5_store_last <= r4_store_last;
-      r5_drop       <= r4_drop;
-      r5_frame      <= r4_frame;
-      r5_data       <= r4_data;
+    for (int s = 1; s < WAIT_STAGES; s++) begin
+      if (wait_valid[s-1]) begin
+        wait_beat[s] <= wait_beat[s-1];
+      end
     end
   end
+
+  assign r5_valid = wait_valid[WAIT_STAGES-1];
+  assign {r5_last, r5_store, r5_store_last, r5_drop, r5_frame, r5_data} = wait_beat[WAIT_STAGES-1];
 
   // VERDICT (STAGE 5)
   logic verdict;
@@ -416,8 +346,7 @@ module nv_rx_parser
   logic rd_free;
 
   nv_rx_parser_fifo #(
-      .CFG   (CFG),
-      .beat_t(beat_t)
+      .CFG(CFG)
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -433,52 +362,96 @@ module nv_rx_parser
   );
 
   // HEADER AND ACK FIFOS
-  pkt_t           pkt_in;
   ack_t           ack_in;
   ack_t           ack_out;
   logic           pkt_push;
   logic           ack_push;
-  logic           pkt_in_ready;
   logic           ack_in_ready;
-  logic [HCW-1:0] pkt_count;
   logic [ACW-1:0] ack_count;
 
   assign pkt_push = accept && r5_frame.res_hdr;
   assign ack_push = accept && r5_frame.res_ack;
 
-  always_comb begin
-    pkt_in                   = '0;
-    pkt_in.qpn               = r5_frame.qpn;
-    pkt_in.opcode            = r5_frame.opcode;
-    pkt_in.psn               = r5_frame.psn;
-    pkt_in.msn               = r5_frame.msn;
-    pkt_in.offset            = r5_frame.offset;
-    pkt_in.payload_len       = r5_frame.payload_len;
-    pkt_in.payload_start     = r5_frame.payload_start;
-    pkt_in.has_payload_beats = (r5_frame.payload_len != '0);
-  end
-
   assign ack_in = '{
-          qpn: r5_frame.qpn,
-          conf_msn: r5_frame.msn,
-          cum_psn: r5_frame.psn,
-          high_psn: r5_frame.offset[PSN_W-1:0],  // ACK header bytes 13 to 15
+          qpn: r5_frame.pkt.qpn,
+          conf_msn: r5_frame.pkt.msn,
+          cum_psn: r5_frame.pkt.psn,
+          high_psn: r5_frame.pkt.offset[PSN_W-1:0],  // ACK header bytes 13 to 15
           sack: r5_frame.sack
       };
 
+  // HEADER STORE
+  // A header goes straight to the output FIFO while the RAM holds none, so it
+  // leaves with the counter pulse as an RX_ACK event does. A backlog waits in
+  // the RAM and is read ahead into the output FIFO, one header a cycle.
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OCW = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned HAW = $clog2(HDR_DEPTH);
+
+  logic       [HAW-1:0] ram_wr_ptr;
+  logic       [HAW-1:0] ram_rd_ptr;
+  logic       [HCW-1:0] ram_count;  // headers written and not yet read
+  logic                 ram_we;
+  logic                 ram_re;
+  logic                 ram_inflight;
+  nv_rx_pkt_t           ram_pkt;
+  logic                 direct;
+  logic                 out_push;
+  logic                 out_in_ready;
+  logic       [OCW-1:0] out_count;
+  logic                 pkt_pop;
+
+  assign pkt_pop  = pkt_valid && pkt_ready;
+  assign direct   = (ram_count == '0) && !ram_inflight && (32'(out_count) < OUT_DEPTH);
+  assign ram_we   = pkt_push && !direct;
+  assign ram_re   = (ram_count != '0)
+                    && ((32'(out_count) + 32'(ram_inflight) - 32'(pkt_pop)) < OUT_DEPTH);
+  assign out_push = ram_inflight || (pkt_push && direct);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_wr_ptr   <= '0;
+      ram_rd_ptr   <= '0;
+      ram_count    <= '0;
+      ram_inflight <= 1'b0;
+    end else begin
+      if (ram_we) begin
+        ram_wr_ptr <= (ram_wr_ptr == HAW'(HDR_DEPTH - 1)) ? '0 : ram_wr_ptr + 1'b1;
+      end
+      if (ram_re) begin
+        ram_rd_ptr <= (ram_rd_ptr == HAW'(HDR_DEPTH - 1)) ? '0 : ram_rd_ptr + 1'b1;
+      end
+      ram_count    <= ram_count + HCW'(ram_we) - HCW'(ram_re);
+      ram_inflight <= ram_re;
+    end
+  end
+
+  nv_ram_1r1w #(
+      .DEPTH(HDR_DEPTH),
+      .WIDTH($bits(nv_rx_pkt_t))
+  ) u_hdr_ram (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_wr_ptr),
+      .wdata(r5_frame.pkt),
+      .re   (ram_re),
+      .raddr(ram_rd_ptr),
+      .rdata(ram_pkt)
+  );
+
   nv_fifo #(
-      .T    (pkt_t),
-      .DEPTH(HDR_DEPTH)
+      .T    (nv_rx_pkt_t),
+      .DEPTH(OUT_DEPTH)
   ) u_pkt_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pkt_push),
-      .in_ready (pkt_in_ready),
-      .in_data  (pkt_in),
+      .in_valid (out_push),
+      .in_ready (out_in_ready),
+      .in_data  (ram_inflight ? ram_pkt : r5_frame.pkt),
       .out_valid(pkt_valid),
       .out_ready(pkt_ready),
       .out_data (pkt),
-      .count    (pkt_count)
+      .count    (out_count)
   );
 
   nv_fifo #(
@@ -514,15 +487,15 @@ module nv_rx_parser
       ack_used  <= '0;
     end else begin
       room_used <= room_used
-                   + (reserve ? ROOM_W'(cur.res_beats) : '0)
+                   + (reserve ? ROOM_W'(cur.post.res_beats) : '0)
                    - (release_res ? ROOM_W'(r5_frame.res_beats) : '0)
                    - ROOM_W'(rd_free);
       hdr_used  <= hdr_used
-                   + HCW'(reserve && cur.res_hdr)
+                   + HCW'(reserve && cur.post.res_hdr)
                    - HCW'(release_res && r5_frame.res_hdr)
                    - HCW'(pkt_valid && pkt_ready);
       ack_used  <= ack_used
-                   + ACW'(reserve && cur.res_ack)
+                   + ACW'(reserve && cur.post.res_ack)
                    - ACW'(release_res && r5_frame.res_ack)
                    - ACW'(ack_ev_valid && ack_ev_ready);
     end
@@ -575,12 +548,15 @@ module nv_rx_parser
   assert property (@(posedge clk) disable iff (!rst_n) 32'(room_used) <= FIFO_DEPTH);
   a_hdr_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(hdr_used) <= HDR_DEPTH && hdr_used >= pkt_count);
+    32'(hdr_used) <= HDR_DEPTH
+    && 32'(hdr_used) >= 32'(ram_count) + 32'(ram_inflight) + 32'(out_count));
   a_ack_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(ack_used) <= ACK_DEPTH && ack_used >= ack_count);
   a_pkt_push :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_push |-> pkt_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_push |-> 32'(ram_count) < HDR_DEPTH);
+  a_out_push :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
   a_ack_push :
   assert property (@(posedge clk) disable iff (!rst_n) ack_push |-> ack_in_ready);
   a_accept_kind :

@@ -2,8 +2,7 @@
 module nv_rx_parser_fifo
   import nv_pkg::*;
 #(
-    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
-    parameter type beat_t = nv_rx_beat_t
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,10 +15,10 @@ module nv_rx_parser_fifo
     input logic              rollback,  // frame dropped, including this cycle's write
 
     // Read side
-    output logic  rd_free,     // a beat has left the RAM
-    output logic  beat_valid,
-    input  logic  beat_ready,
-    output beat_t beat
+    output logic        rd_free,     // a beat has left the RAM
+    output logic        beat_valid,
+    input  logic        beat_ready,
+    output nv_rx_beat_t beat
 );
 
   localparam int unsigned DEPTH = CFG.rx_fifo_beats;
@@ -46,18 +45,14 @@ module nv_rx_parser_fifo
   logic  [OCW-1:0] out_count;
   logic            out_pop;
   logic            out_in_ready;
-  beat_t           ram_beat;
-  beat_t           wr_beat;
+  nv_rx_beat_t     ram_beat;
+  nv_rx_beat_t     wr_beat;
 
   // WRITE AND COMMIT
   assign wr_ptr_next  = wr_valid ? ptr_inc(wr_ptr) : wr_ptr;
   assign pending_next = pending + CW'(wr_valid);
 
-  always_comb begin
-    wr_beat      = '0;
-    wr_beat.data = wr_data;
-    wr_beat.last = wr_last;
-  end
+  assign wr_beat = '{data: wr_data, last: wr_last};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,7 +97,7 @@ module nv_rx_parser_fifo
 
   nv_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(beat_t))
+      .WIDTH($bits(nv_rx_beat_t))
   ) u_ram (
       .clk  (clk),
       .we   (wr_valid),
@@ -114,7 +109,7 @@ module nv_rx_parser_fifo
   );
 
   nv_fifo #(
-      .T    (beat_t),
+      .T    (nv_rx_beat_t),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk      (clk),

@@ -24,14 +24,8 @@ module nv_rx_parser_hdr
     output logic                    hdr_is_ack,
     output logic                    hdr_is_data,
     output logic                    hdr_qpn_known,      // QPN below num_qp, lookup issued
-    output qpn_t                    hdr_qpn,
-    output nv_opcode_e              hdr_opcode,
-    output psn_t                    hdr_psn,            // PSN, or cumulative PSN of an ACK
-    output msn_t                    hdr_msn,            // message number, or confirmed count
-    output logic       [      31:0] hdr_offset,
+    output nv_rx_pkt_t              hdr_pkt,            // an ACK's cum_psn in psn, conf_msn in msn
     output sack_t                   hdr_sack,
-    output logic       [      12:0] hdr_payload_len,
-    output logic       [       6:0] hdr_payload_start,
     output logic       [NEED_W-1:0] hdr_need_beats,     // frame FIFO beats, 0 without payload
     output logic       [      16:0] hdr_datagram_end    // frame bytes up to the IPv4 datagram end
 );
@@ -101,7 +95,7 @@ module nv_rx_parser_hdr
   logic  [       3:0] ihl;
   logic  [       5:0] ihl_bytes;
   logic  [      15:0] total_len;
-  byte_t              udp                                                              [UWIN];
+  byte_t              udp [UWIN];
   logic  [      15:0] udp_len;
   logic  [      16:0] udp_expect;  // total length minus the IPv4 header, borrow on top
   logic  [       7:0] opcode;
@@ -111,10 +105,11 @@ module nv_rx_parser_hdr
   logic               ip_ok;
   logic               udp_ok;
   logic               len_ok;
+  logic               has_payload;
   logic  [       9:0] beats_round;
   logic  [NEED_W-1:0] need;
-  logic  [      15:0] word                                                             [  30];
-  logic  [      18:0] part                                                             [   4];
+  logic  [      15:0] word [30];
+  logic  [      18:0] part [4];
 
   assign ihl       = r1_ip[0][3:0];
   assign ihl_bytes = {ihl, 2'b00};
@@ -147,6 +142,7 @@ module nv_rx_parser_hdr
   assign len_ok = op_ack ? (udp_len == 16'(UDP_HDR_BYTES + ACK_HDR_BYTES))
                 : (udp_len >= 16'(UDP_HDR_BYTES + DATA_HDR_BYTES))
                   && (udp_len <= 16'(UDP_HDR_BYTES + DATA_HDR_BYTES + MAX_PAYLOAD));
+  assign has_payload = (udp_len > 16'(UDP_HDR_BYTES + DATA_HDR_BYTES));
 
   // Frame FIFO room: beats up to the datagram end, capped at the largest
   // well-formed frame (a longer one is malformed anyway).
@@ -180,15 +176,18 @@ module nv_rx_parser_hdr
       hdr_is_ack        <= op_ack;
       hdr_is_data       <= op_data;
       hdr_qpn_known     <= (32'(dest_qpn) < CFG.num_qp);
-      hdr_qpn           <= qpn_t'(dest_qpn);
-      hdr_opcode        <= nv_opcode_e'(opcode);
-      hdr_psn           <= {udp[13], udp[14], udp[15]};
-      hdr_msn           <= {udp[16], udp[17]};
-      hdr_offset        <= {udp[20], udp[21], udp[22], udp[23]};
+      hdr_pkt           <= '{
+          qpn: qpn_t'(dest_qpn),
+          opcode: nv_opcode_e'(opcode),
+          psn: {udp[13], udp[14], udp[15]},
+          msn: {udp[16], udp[17]},
+          offset: {udp[20], udp[21], udp[22], udp[23]},
+          payload_len: 13'(udp_len - 16'(UDP_HDR_BYTES + DATA_HDR_BYTES)),
+          payload_start: 7'(r1_l2_len) + 7'(ihl_bytes) + 7'(UDP_HDR_BYTES + DATA_HDR_BYTES),
+          has_payload_beats: has_payload
+      };
       hdr_sack          <= {udp[24], udp[25], udp[26], udp[27], udp[28], udp[29], udp[30], udp[31]};
-      hdr_payload_len   <= 13'(udp_len - 16'(UDP_HDR_BYTES + DATA_HDR_BYTES));
-      hdr_payload_start <= 7'(r1_l2_len) + 7'(ihl_bytes) + 7'(UDP_HDR_BYTES + DATA_HDR_BYTES);
-      hdr_need_beats    <= (op_data && (udp_len > 16'(UDP_HDR_BYTES + DATA_HDR_BYTES))) ? need : '0;
+      hdr_need_beats    <= (op_data && has_payload) ? need : '0;
       hdr_datagram_end  <= {1'b0, total_len} + 17'(r1_l2_len);
     end
   end

@@ -18,7 +18,7 @@ module tb_rx_parser;
 
   // Parser contract used by the model
   localparam int FIFO_BEATS = 128;
-  localparam int HDR_SLOTS = 8;
+  localparam int HDR_SLOTS = 128;
   localparam int ACK_SLOTS = 8;
   localparam int OUT_SLACK = 3;  // beats read from the frame FIFO, not yet taken
   localparam int MAX_BEATS = 33;  // room held by a data frame is capped here
@@ -403,6 +403,7 @@ module tb_rx_parser;
   bit qp_ready[NQP];
   int credit_pct;  // chance a credit is granted
   int ready_pct;  // chance each output is ready in a cycle
+  int pkt_ready_pct;  // the same for headers
   int beat_ready_pct;  // the same for payload beats
   bit strict;  // all outputs ready: latencies are exact
   frame_c frames[$];  // sent, in order
@@ -461,7 +462,7 @@ module tb_rx_parser;
   // OUTPUT READY
   always @(posedge clk) begin
     ack_ev_ready <= ($urandom_range(99) < ready_pct);
-    pkt_ready    <= ($urandom_range(99) < ready_pct);
+    pkt_ready    <= ($urandom_range(99) < pkt_ready_pct);
     beat_ready   <= ($urandom_range(99) < beat_ready_pct);
   end
 
@@ -512,10 +513,6 @@ module tb_rx_parser;
     end
   endfunction
 
-  function automatic string oname(input outcome_e o);
-    return o.name();
-  endfunction
-
   // Verdict of the oldest frame waiting, seen as one counter pulse
   task automatic check_verdict(input outcome_e got);
     frame_c   f;
@@ -530,7 +527,7 @@ module tb_rx_parser;
     int       req;
 
     if (wait_verdict.size() == 0) begin
-      fail($sformatf("verdict %s without a frame", oname(got)));
+      fail($sformatf("verdict %s without a frame", got.name()));
       return;
     end
     f = wait_verdict.pop_front();
@@ -578,24 +575,12 @@ module tb_rx_parser;
       expect_o = credit_req_ok[req] ? O_ACCEPT : O_NO_CREDIT;
     end
     if (got != expect_o) begin
-      fail($sformatf(
-           "frame %0d (%s, kind %s, bad %0d, malformed %0d, QPN %0d): %s, expected %s",
-           f.id,
-           f.corrupt.name(),
-           f.kind.name(),
-           f.bad_flag,
-           f.malformed,
-           f.qpn24,
-           oname(
-               got
-           ),
-           oname(
-               expect_o
-           )
-           ));
+      fail($sformatf("frame %0d (%s, kind %s, bad %0d, malformed %0d, QPN %0d): %s, expected %s",
+                     f.id, f.corrupt.name(), f.kind.name(), f.bad_flag, f.malformed, f.qpn24,
+                     got.name(), expect_o.name()));
     end
     if ((req >= 0) != ((got == O_ACCEPT) || (got == O_NO_CREDIT))) begin
-      fail($sformatf("frame %0d: credit request %0d with verdict %s", f.id, req >= 0, oname(got)));
+      fail($sformatf("frame %0d: credit request %0d with verdict %s", f.id, req >= 0, got.name()));
     end
     if (req >= 0) begin
       if (credit_req_qpn[req] != f.qpn24) begin
@@ -616,7 +601,7 @@ module tb_rx_parser;
     count[got]++;
     if (verbose) begin
       $display("[%0d] frame %0d %s kind %s need %0d: %s (acks %0d hdrs %0d beats %0d)", cyc, f.id,
-               f.corrupt.name(), f.kind.name(), f.need, oname(got), acks, hdrs, beats_hi);
+               f.corrupt.name(), f.kind.name(), f.need, got.name(), acks, hdrs, beats_hi);
     end
 
     // room held by this frame, as the parser sees it
@@ -747,13 +732,8 @@ module tb_rx_parser;
           automatic frame_c f = exp_beat_frame[0];
           if ((beat.data !== f.beats[exp_beat_idx])
               || (beat.last != (exp_beat_idx == f.stored - 1))) begin
-            fail($sformatf(
-                 "frame %0d: beat %0d of %0d wrong (last %0d)",
-                 f.id,
-                 exp_beat_idx,
-                 f.stored,
-                 beat.last
-                 ));
+            fail($sformatf("frame %0d: beat %0d of %0d wrong (last %0d)", f.id, exp_beat_idx,
+                           f.stored, beat.last));
           end
           f.beat_taken.push_back(cyc);
           exp_beat_idx++;
@@ -803,12 +783,8 @@ module tb_rx_parser;
     tx_queue.push_back(f);
     by_corrupt[f.corrupt]++;
     if ((f.corrupt != C_NONE) == !f.malformed) begin
-      fail($sformatf(
-           "frame %0d built %s, reference check says malformed %0d",
-           f.id,
-           f.corrupt.name(),
-           f.malformed
-           ));
+      fail($sformatf("frame %0d built %s, reference check says malformed %0d", f.id,
+                     f.corrupt.name(), f.malformed));
     end
   endtask
 
@@ -837,26 +813,9 @@ module tb_rx_parser;
     if ($urandom_range(99) < corrupt_pct) begin
       corrupt = corrupt_e'($urandom_range(C_COUNT - 1, 1));
     end
-    return build(
-        $urandom_range(
-            2
-        ),
-        $urandom_range(
-            15, 5
-        ),
-        kind,
-        rand_qpn(
-            unknown_pct
-        ),
-        (kind == K_ACK) ? 0 : rand_payload(
-            max_payload
-        ),
-        pad,
-        ($urandom_range(
-            99
-        ) < bad_pct),
-        corrupt
-    );
+    return build($urandom_range(2), $urandom_range(15, 5), kind, rand_qpn(unknown_pct),
+                 (kind == K_ACK) ? 0 : rand_payload(max_payload), pad,
+                 ($urandom_range(99) < bad_pct), corrupt);
   endfunction
 
   task automatic settle();
@@ -870,12 +829,13 @@ module tb_rx_parser;
       end
     end
     repeat (20) @(negedge clk);
-    strict = (ready_pct == 100) && (beat_ready_pct == 100);
+    strict = (ready_pct == 100) && (pkt_ready_pct == 100) && (beat_ready_pct == 100);
   endtask
 
   // Latencies are exact only once the outputs have drained with ready held high
   task automatic set_outputs(input int pct);
     ready_pct      = pct;
+    pkt_ready_pct  = pct;
     beat_ready_pct = pct;
     strict         = 1'b0;
   endtask
@@ -928,25 +888,10 @@ module tb_rx_parser;
     end
     begin
       automatic int sizes[10] = '{0, 1, 57, 58, 127, 128, 129, 4000, 4095, 4096};
-      foreach (sizes[i])
-      queue_frame(build(
-                  $urandom_range(
-                      2
-                  ),
-                  $urandom_range(
-                      15, 5
-                  ),
-                  K_DATA,
-                  rand_qpn(
-                      0
-                  ),
-                  sizes[i],
-                  $urandom_range(
-                      200
-                  ),
-                  0,
-                  C_NONE
-                  ));
+      foreach (sizes[i]) begin
+        queue_frame(build($urandom_range(2), $urandom_range(15, 5), K_DATA, rand_qpn(0), sizes[i],
+                          $urandom_range(200), 0, C_NONE));
+      end
     end
     gap_max = 3;
     drive_frames();
@@ -959,9 +904,8 @@ module tb_rx_parser;
       automatic int    tags = $urandom_range(2);
       automatic int    ihl  = $urandom_range(15, 5);
       automatic int    room = 128 - (14 + 4 * tags) - 4 * ihl - 8 - ((kind == K_ACK) ? 24 : 16);
-      queue_frame(
-          build(
-          tags, ihl, kind, rand_qpn(0), (kind == K_ACK) ? 0 : $urandom_range(room), 0, 0, C_NONE));
+      queue_frame(build(tags, ihl, kind, rand_qpn(0), (kind == K_ACK) ? 0 : $urandom_range(room),
+                        0, 0, C_NONE));
     end
     begin
       automatic int accepted_before = count[O_ACCEPT];
@@ -975,32 +919,10 @@ module tb_rx_parser;
     // Every malformed class, bad flag, unknown QP, QPs not ready, credit refusals
     for (int c = 1; c < C_COUNT; c++) begin
       repeat (12) begin
-        queue_frame(build(
-                    $urandom_range(
-                        2
-                    ),
-                    $urandom_range(
-                        15, 5
-                    ),
-                    ($urandom_range(
-                        1
-                    ) == 1) ? K_ACK : K_DATA,
-                    rand_qpn(
-                        10
-                    ),
-                    rand_payload(
-                        600
-                    ),
-                    ($urandom_range(
-                        1
-                    ) == 1) ? $urandom_range(
-                        100
-                    ) : 0,
-                    ($urandom_range(
-                        9
-                    ) == 0),
-                    corrupt_e'(c)
-                    ));
+        queue_frame(build($urandom_range(2), $urandom_range(15, 5),
+                          ($urandom_range(1) == 1) ? K_ACK : K_DATA, rand_qpn(10), rand_payload(600),
+                          ($urandom_range(1) == 1) ? $urandom_range(100) : 0, ($urandom_range(9) == 0),
+                          corrupt_e'(c)));
       end
     end
     gap_max = 2;
@@ -1029,8 +951,8 @@ module tb_rx_parser;
     gap_max = 0;
     for (int i = 0; i < 100; i++) begin
       automatic kind_e kind = ($urandom_range(1) == 1) ? K_ACK : K_DATA;
-      queue_frame(build(
-                  0, 5, kind, rand_qpn(0), (kind == K_ACK) ? 0 : $urandom_range(60), 0, 0, C_NONE));
+      queue_frame(build(0, 5, kind, rand_qpn(0), (kind == K_ACK) ? 0 : $urandom_range(60), 0, 0,
+                        C_NONE));
     end
     drive_frames();
     repeat (50) @(negedge clk);
@@ -1055,14 +977,34 @@ module tb_rx_parser;
         repeat (20) @(negedge clk);
       end
       if ((count[O_ACCEPT] - accepted_before != 5) || (count[O_FIFO_FULL] - full_before != 3)) begin
-        fail($sformatf(
-             "FIFO fill: %0d accepted, %0d full, expected 5 and 3",
-             count[O_ACCEPT] - accepted_before,
-             count[O_FIFO_FULL] - full_before
-             ));
+        fail($sformatf("FIFO fill: %0d accepted, %0d full, expected 5 and 3",
+                       count[O_ACCEPT] - accepted_before, count[O_FIFO_FULL] - full_before));
       end
     end
     beat_ready_pct = 100;
+    settle();
+
+    // Header store filled exactly: data frames without payload hold no frame
+    // FIFO beats, so with headers held back the header slots run out first.
+    set_outputs(100);
+    pkt_ready_pct = 0;
+    begin
+      automatic int accepted_before = count[O_ACCEPT];
+      automatic int full_before = count[O_FIFO_FULL];
+      for (int i = 0; i < HDR_SLOTS + 12; i++) begin
+        queue_frame(build($urandom_range(2), $urandom_range(15, 5), K_DATA, 1, 0,
+                          $urandom_range(100), 0, C_NONE));
+      end
+      drive_frames();
+      repeat (20) @(negedge clk);
+      if ((count[O_ACCEPT] - accepted_before != HDR_SLOTS)
+          || (count[O_FIFO_FULL] - full_before != 12)) begin
+        fail($sformatf("header fill: %0d accepted, %0d full, expected %0d and 12",
+                       count[O_ACCEPT] - accepted_before, count[O_FIFO_FULL] - full_before,
+                       HDR_SLOTS));
+      end
+    end
+    pkt_ready_pct = 100;
     settle();
 
     // Mixed random

@@ -26,6 +26,9 @@ package nv_tb_completions_pkg;
 
   bit                snoop_on;
   nv_tb_write_beat_t snooped[$];
+  int                completion_writes_open[2];      // completion bursts waiting for their response
+  int                completion_writes_abandoned[2]; // of those, dropped by an engine reset
+  longint unsigned   completion_beats[2];            // completion beats answered
 
   // One completion entry as 32 bytes
   function automatic nv_tb_cqe_t unpack_cqe(logic [255:0] bits);
@@ -52,7 +55,7 @@ package nv_tb_completions_pkg;
     int              log_size;
     longint unsigned written;          // completions written, one per new slot
     longint unsigned consumer;         // next slot the poller reads
-    longint unsigned returned;         // last consumer index written to CQ_DOORBELL
+    longint unsigned returned;         // slots returned through CQ_DOORBELL
     longint unsigned posted;           // work entries posted on queues of this CQ
     longint unsigned completed;        // of those, completed or known dropped
     bit              held;             // software does not poll this ring
@@ -108,12 +111,14 @@ package nv_tb_completions_pkg;
     longint unsigned   cpl_first_cycle;
     longint unsigned   cpl_last_cycle;
     longint unsigned   cpl_cycles[$];       // cycle of every completion polled
+    bit                doorbell_busy[2];    // the poller is returning slots
 
     function new();
       super.new();
       case (test_name)
         "cq_ring_wrap", "cq_write_beat": timer_defaults(16, 64);
         "cq_rate": timer_defaults(32, 128);
+        "cq_engine_reset": timer_defaults(16, 64, 3);
         default: ;
       endcase
     endfunction
@@ -160,8 +165,9 @@ package nv_tb_completions_pkg;
       hosts[r.engine].unlock();
     endtask
 
+    // The doorbell carries 16 bits, the count returned keeps counting past them
     task cq_doorbell(nv_tb_cq_ring r, longint unsigned consumer);
-      r.returned = consumer;
+      r.returned += (consumer - r.returned) & 16'hFFFF;
       hosts[r.engine].reg_write(REG_CQ_DOORBELL, {8'd0, 8'(r.cq), 16'(consumer)});
     endtask
 
@@ -413,7 +419,9 @@ package nv_tb_completions_pkg;
           if (count != 0) begin
             if (hosts[list[i].engine].cqs.exists(list[i].cq))
               hosts[list[i].engine].cqs[list[i].cq].consumer = list[i].consumer;
+            doorbell_busy[list[i].engine] = 1;
             cq_doorbell(list[i], list[i].consumer);
+            doorbell_busy[list[i].engine] = 0;
           end
         end
         @(tick);
@@ -971,6 +979,312 @@ package nv_tb_completions_pkg;
         tb_error($sformatf("cq_rate: %0d completions polled for %0d posted entries", cpl_count, posted));
     endtask
 
+    // SIXTEEN-BIT WRAP
+    // One QP pair sends zero-length messages from A to B, one packet each,
+    // until A's SQ index, B's RQ index and both CQ producer indices have
+    // passed 65,535. A's CQ has 2^15 entries, so its producer wraps as the
+    // ring completes its second pass. B posts receives ahead of A's sends
+    // from a thread of its own.
+    task test_cq_index_wrap();
+      int qa = 90;
+      int qb = 91;
+      int messages = 65536 + 1024;
+      int batch = 32;
+      int ring_log_b = 7;
+      int queue_log = 7;
+      logic [23:0] psn_ab = $urandom;
+      logic [23:0] psn_ba = $urandom;
+      longint unsigned start_cycle;
+      longint unsigned received;
+      nv_tb_qp qp;
+      nv_tb_qp peer;
+      void'($value$plusargs("CQ_MESSAGES=%d", messages));
+      check_packet_count = 0;
+      start_checks();
+      cq_create(0, 1, 15);
+      cq_create(1, 2, ring_log_b);
+      host_qp_open(1, qb, qa, 12, queue_log, queue_log, psn_ba, psn_ab, 2, 2);
+      host_qp_open(0, qa, qb, 12, queue_log, queue_log, psn_ab, psn_ba, 1, 1);
+      start_cycle = cycle;
+      fork
+        for (int m = 0; m < messages; m += batch) begin
+          longint unsigned zeros[$];
+          for (int k = 0; k < batch && m + k < messages; k++) zeros.push_back(0);
+          post_batch(1, qb, 1, zeros);
+          received += zeros.size();
+        end
+        for (int m = 0; m < messages; m += batch) begin
+          longint unsigned zeros[$];
+          for (int k = 0; k < batch && m + k < messages; k++) zeros.push_back(0);
+          while (received < m + zeros.size()) @(tick);
+          post_batch(0, qa, 0, zeros);
+          if (m % 8192 == 0 && m != 0)
+            $display("[%0t] cq_index_wrap: %0d messages posted, %0d completions polled", $time, m, cpl_count);
+        end
+      join
+      wait_idle("cq_index_wrap");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_index_wrap");
+      qp = model.find(0, qa);
+      peer = model.find(1, qb);
+      $display("figure: cq_index_wrap %0d zero-length messages in %0d cycles (%0.2f cycles a message), %0d completions polled; A SQ index now %0d, B RQ index now %0d;%s completion write beats by entries:%s",
+               messages, cycle - start_cycle, real'(cycle - start_cycle) / messages, cpl_count,
+               qp.sq_posted & 16'hFFFF, peer.rq_posted & 16'hFFFF, ring_line(), histogram_line());
+      if (qp.send_done != messages || peer.recv_done != messages || qp.status_count[ST_OK] != messages ||
+          peer.status_count[ST_OK] != messages)
+        tb_error($sformatf("cq_index_wrap: %0d sends and %0d receives completed (%0d and %0d OK) of %0d messages",
+                           qp.send_done, peer.recv_done, qp.status_count[ST_OK], peer.status_count[ST_OK], messages));
+      if (messages > 65536 && (ring(0, 1).written <= 65536 || ring(1, 2).written <= 65536))
+        tb_error($sformatf("cq_index_wrap: %0d and %0d completions written, the producer indices did not wrap",
+                           ring(0, 1).written, ring(1, 2).written));
+    endtask
+
+    // LARGEST RING
+    // A ring of 2^15 entries on A that software leaves alone while eight QP
+    // pairs send zero-length messages both ways. Exactly 32,768 completions
+    // are written, the 64 after them are dropped and counted, and the
+    // producer index reads 32,768. Software then reads the ring and returns
+    // every slot, and the second pass is written with phase 0.
+    task test_cq_ring_log15();
+      int qa[$] = '{100, 101, 102, 103, 104, 105, 106, 107};
+      int qb[$] = '{110, 111, 112, 113, 114, 115, 116, 117};
+      int extra = 64;
+      int batch = 64;
+      int per_queue = ((1 << 15) + extra) / (2 * qa.size());
+      int unsigned seen;
+      int unsigned producer;
+      bit flag;
+      nv_tb_cq_ring r;
+      check_packet_count = 0;
+      start_checks();
+      cq_create(1, 0, 15);
+      cq_create(0, 6, 15, 0, 1);
+      r = ring(0, 6);
+      foreach (qa[i]) begin
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        host_qp_open(1, qb[i], qa[i], 12, 12, 12, psn_ba, psn_ab, 0, 0);
+        host_qp_open(0, qa[i], qb[i], 12, 12, 12, psn_ab, psn_ba, 6, 6);
+      end
+
+      // Receives of each round ahead of its sends
+      for (int m = 0; m < per_queue; m += batch) begin
+        longint unsigned zeros[$];
+        for (int k = 0; k < batch && m + k < per_queue; k++) zeros.push_back(0);
+        foreach (qa[i]) begin
+          post_batch(1, qb[i], 1, zeros);
+          post_batch(0, qa[i], 1, zeros);
+        end
+        if (m == 0) settle();
+        foreach (qa[i]) begin
+          post_batch(0, qa[i], 0, zeros);
+          post_batch(1, qb[i], 0, zeros);
+        end
+      end
+      do begin
+        repeat (2000) @(tick);
+        counter(0, "HI_CQ_OVERRUN", seen);
+        hosts[0].cq_stat(6, flag, producer);
+      end while (seen < extra || producer < (1 << 15));
+      wait_overrun(extra, 1 << 15, "ring of 2^15 held");
+      take_written(1 << 15, qa, extra, "ring of 2^15 held");
+      wait_idle("cq_ring_log15 first pass");
+
+      // Every slot returned: the second pass has phase 0, the flag stays
+      r.posted = 0;
+      r.completed = 0;
+      cq_doorbell(r, 1 << 15);
+      r.held = 0;
+      for (int m = 0; m < 64; m++) begin
+        int i = $urandom % qa.size();
+        int src = $urandom % 2;
+        send_message(src, src == 0 ? qa[i] : qb[i], src == 0 ? qb[i] : qa[i], rand_range(0, 5000), rand_range(0, 64));
+      end
+      wait_idle("cq_ring_log15 second pass");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_ring_log15");
+      counter(0, "HI_CQ_OVERRUN", seen);
+      hosts[0].cq_stat(6, flag, producer);
+      if (seen != extra || !flag || r.written != (1 << 15) + 64)
+        tb_error($sformatf("cq_ring_log15 second pass: HI_CQ_OVERRUN %0d, overrun %0d, %0d written; expected %0d, 1, %0d",
+                           seen, flag, r.written, extra, (1 << 15) + 64));
+      injected[0][counter_index("HI_CQ_OVERRUN")] = extra;
+      $display("figure: cq_ring_log15 %0d messages a QP and direction on %0d QP pairs, %0d completions polled;%s completion write beats by entries:%s",
+               per_queue, qa.size(), cpl_count, ring_line(), histogram_line());
+    endtask
+
+    // ENGINE RESET WITH COMPLETIONS IN FLIGHT
+    // A is reset while completion writes of its own wait for their responses.
+    // Its rings hold exactly the completions whose writes were answered, no
+    // completion is written after the reset, every QP of A is in reset, and
+    // every QP of B times out to RETRY_EXCEEDED. After a reset of B's QPs and
+    // new opens, A's rings start again at slot 0 with phase 1.
+    task test_cq_engine_reset();
+      int qa[$] = '{130, 131, 132, 133, 134, 135};
+      int qb[$] = '{140, 141, 142, 143, 144, 145};
+      int per_queue = 24;
+      longint unsigned beats_at_reset;
+      int unsigned producer;
+      bit flag;
+      void'($value$plusargs("CQ_PER_QUEUE=%d", per_queue));
+      check_packet_count = 0;
+      start_checks();
+      cq_create(0, 1, 8);
+      cq_create(0, 2, 8);
+      cq_create(1, 1, 10);
+      foreach (qa[i]) begin
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        host_qp_open(1, qb[i], qa[i], 10, 6, 6, psn_ba, psn_ab, 1, 1);
+        host_qp_open(0, qa[i], qb[i], 10, 6, 6, psn_ab, psn_ba, 1, 2);
+      end
+
+      // Everything posted at once, receives first
+      begin
+        longint unsigned ab[int][$];
+        longint unsigned ba[int][$];
+        foreach (qa[i]) begin
+          longint unsigned room[$];
+          for (int m = 0; m < per_queue; m++) begin
+            ab[i].push_back($urandom % 3 == 0 ? 0 : rand_range(1, 3000));
+            ba[i].push_back($urandom % 3 == 0 ? 0 : rand_range(1, 3000));
+          end
+          for (int m = 0; m < per_queue; m++) room.push_back(ab[i][m] + rand_range(0, 64));
+          post_batch(1, qb[i], 1, room);
+          room.delete();
+          for (int m = 0; m < per_queue; m++) room.push_back(ba[i][m] + rand_range(0, 64));
+          post_batch(0, qa[i], 1, room);
+        end
+        settle();
+        foreach (qa[i]) begin
+          post_batch(0, qa[i], 0, ab[i]);
+          post_batch(1, qb[i], 0, ba[i]);
+        end
+      end
+
+      // Polling of A stops, then the reset comes with a completion write open
+      foreach (qb[i]) model.expect_drain(1, qb[i], ST_RETRY_EXCEEDED);
+      while (cpl_count < 30) @(tick);
+      for (int cq = 1; cq <= 2; cq++) begin
+        nv_tb_cq_ring r = ring(0, cq);
+        r.held = 1;
+      end
+      while (doorbell_busy[0]) @(tick);
+      hosts[0].lock();
+      while (completion_writes_open[0] == 0 && model.pending(0) != 0) @(tick);
+      $display("[%0t] cq_engine_reset: A in reset with %0d completion writes open, %0d completions polled", $time,
+               completion_writes_open[0], cpl_count);
+      engine_reset_request[0] = 1;
+      repeat (3) @(tick);
+      beats_at_reset = completion_beats[0];
+      if (completion_writes_abandoned[0] == 0)
+        tb_error("cq_engine_reset: no completion write of A was open at the reset");
+
+      // Software reads what A wrote: exactly the answered completions
+      drain_snooped();
+      for (int cq = 1; cq <= 2; cq++) begin
+        nv_tb_cq_ring r = ring(0, cq);
+        nv_tb_cqe_t c;
+        while (read_slot(r, c)) handle_completion(0, c);
+        if (r.consumer != (r.written & 16'hFFFF) || r.failed.size() != 0)
+          tb_error($sformatf("cq_engine_reset: A's CQ %0d holds %0d completions, %0d were written and answered",
+                             cq, r.consumer, r.written));
+      end
+      forget_engine(0);
+      repeat (40) @(tick);
+      engine_reset_request[0] = 0;
+      hosts[0].unlock();
+      hosts[0].wait_init_done();
+      hosts[0].configure(MAC_A, GW_MAC_A, IP_A, UDP_PORT, timer_div, timeout_base, retry_limit, ack_coalesce,
+                         dup_thresh);
+      foreach (qa[i]) expect_qp_state(0, qa[i], QP_STATE_RESET);
+
+      // B's QPs time out with one more send each
+      foreach (qb[i]) post_one(1, qb[i], 0, rand_range(1, 3000));
+      foreach (qb[i]) wait_qp_state(1, qb[i], QP_STATE_ERROR);
+      wait_idle("cq_engine_reset drain");
+      foreach (qb[i]) expect_qp_state(1, qb[i], QP_STATE_ERROR, ST_RETRY_EXCEEDED);
+      drain_snooped();
+      if (completion_beats[0] != beats_at_reset)
+        tb_error($sformatf("cq_engine_reset: A wrote %0d completion beats after its reset",
+                           completion_beats[0] - beats_at_reset));
+
+      // New rings and QPs: slot 0, phase 1, indices from 0
+      for (int cq = 1; cq <= 2; cq++) begin
+        nv_tb_cq_ring r = ring(0, cq);
+        cq_restart(r);
+        hosts[0].cq_stat(cq, flag, producer);
+        if (flag || producer != 0)
+          tb_error($sformatf("cq_engine_reset: A's CQ %0d after CQ_CMD has overrun %0d producer %0d", cq, flag,
+                             producer));
+      end
+      foreach (qb[i]) host_qp_reset(1, qb[i]);
+      foreach (qb[i]) wait_qp_state(1, qb[i], QP_STATE_RESET);
+      foreach (qa[i]) begin
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        host_qp_open(1, qb[i], qa[i], 10, 6, 6, psn_ba, psn_ab, 1, 1);
+        host_qp_open(0, qa[i], qb[i], 10, 6, 6, psn_ab, psn_ba, 1, 2);
+      end
+      for (int m = 0; m < 4 * qa.size(); m++) begin
+        int i = m % qa.size();
+        int src = m / qa.size() % 2;
+        send_message(src, src == 0 ? qa[i] : qb[i], src == 0 ? qb[i] : qa[i], rand_range(0, 3000), 0);
+      end
+      wait_idle("cq_engine_reset reopened");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_engine_reset");
+      $display("figure: cq_engine_reset %0d completion writes of A abandoned by the reset; %0d completions polled;%s",
+               completion_writes_abandoned[0], cpl_count, ring_line());
+    endtask
+
+    // The model and the host forget what the engine held, as after hold_engine
+    function void forget_engine(int e);
+      foreach (model.qps[key])
+        if (model.qps[key].engine == e) begin
+          nv_tb_qp q = model.qps[key];
+          foreach (q.rq_pending[i]) get_store(e).close_region(q.rq_pending[i].region);
+          q.sq_pending.delete();
+          q.rq_pending.delete();
+          q.opened = 0;
+          if (hosts[e].rings.exists(q.qpn)) begin
+            hosts[e].rings[q.qpn].sq_outstanding = 0;
+            hosts[e].rings[q.qpn].rq_outstanding = 0;
+          end
+        end
+      foreach (cq_rings[key])
+        if (cq_rings[key].engine == e) begin
+          cq_rings[key].posted = 0;
+          cq_rings[key].completed = 0;
+        end
+      hosts[e].cqs.delete();
+      links[e].data_frames = 0;
+      links[e].retransmitted = 0;
+      links[e].seen_psn.delete();
+      links[1 - e].bad_frames = 0;
+      model.packets_expected[e] = 0;
+      cmd_refused_expected[e] = 0;
+      doorbells_ignored[e] = 0;
+      for (int i = 0; i < NUM_COUNTERS; i++) injected[e][i] = 0;
+    endfunction
+
+    // Software clears the ring and sets it up again
+    task cq_restart(nv_tb_cq_ring r);
+      cq_ring_t h;
+      get_store(r.engine).fill(r.base, r.size() * CQE_BYTES, 8'h00);
+      r.clear();
+      r.held = 0;
+      cq_command(r);
+      h.base = r.base;
+      h.log = r.log_size;
+      h.consumer = 0;
+      h.region = -1;
+      hosts[r.engine].cqs[r.cq] = h;
+    endtask
+
     virtual task run_test();
       case (test_name)
         "cq_ring_wrap":    test_cq_ring_wrap();
@@ -978,6 +1292,9 @@ package nv_tb_completions_pkg;
         "cq_write_beat":   test_cq_write_beat();
         "cq_wr_id_deep":   test_cq_wr_id_deep();
         "cq_rate":         test_cq_rate();
+        "cq_index_wrap":   test_cq_index_wrap();
+        "cq_ring_log15":   test_cq_ring_log15();
+        "cq_engine_reset": test_cq_engine_reset();
         default:           super.run_test();
       endcase
     endtask
@@ -1028,9 +1345,12 @@ module nv_tb_cq_tap
       data_q.delete();
       strb_q.delete();
       waiting.delete();
+      completion_writes_abandoned[ENGINE] += completion_writes_open[ENGINE];
+      completion_writes_open[ENGINE] = 0;
     end else if (snoop_on) begin
       if (awvalid && awready) begin
         burst_t b;
+        if (awid == CPL_WRITE_ID) completion_writes_open[ENGINE]++;
         b.id = awid;
         b.addr = {awaddr[63:7], 7'd0};
         b.beats = awlen + 1;
@@ -1053,6 +1373,10 @@ module nv_tb_cq_tap
 
       if (bvalid && bready && waiting.exists(bid) && waiting[bid].size() != 0) begin
         automatic burst_t b = waiting[bid].pop_front();
+        if (b.id == CPL_WRITE_ID) begin
+          completion_writes_open[ENGINE]--;
+          completion_beats[ENGINE] += b.beats;
+        end
         foreach (b.data[i]) begin
           nv_tb_write_beat_t w;
           w.engine = ENGINE;

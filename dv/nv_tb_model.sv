@@ -9,6 +9,7 @@ package nv_tb_model_pkg;
     longint unsigned length;
     int unsigned     index;
     int              msn;          // -1 when over 16 MB and never sent
+    bit              failed;       // a payload read of its message got an error response
   endclass
 
   class nv_tb_recv_entry;
@@ -19,6 +20,7 @@ package nv_tb_model_pkg;
     int              position;     // receive entries posted since open
     int              region;
     bit              checked;
+    bit              failed;       // a payload write into its buffer got an error response
   endclass
 
   class nv_tb_message;
@@ -54,6 +56,8 @@ package nv_tb_model_pkg;
     int              drain;
     bit              sq_cut;
     bit              rq_cut;
+    bit              sq_own_error;     // a send completion carried DMA_ERROR for its own failed write
+    bit              rq_error_done;    // the receive queue's one DMA_ERROR has been written
     int              send_done;
     int              recv_done;
     int              status_count[5];
@@ -77,6 +81,8 @@ package nv_tb_model_pkg;
     bit              scramble_after_send = 1;
     longint unsigned scramble_limit = 64'd1 << 20;
     int              verbose;
+    bit              failed_completion[string];   // engine/QPN/recv/index of entries whose write failed
+    int              readback_errors[2];          // wr_id reads answered with an error
 
     function new();
       for (int e = 0; e < 2; e++) cfg[e] = new;
@@ -122,6 +128,8 @@ package nv_tb_model_pkg;
       qp.drain = DRAIN_NONE;
       qp.sq_cut = 0;
       qp.rq_cut = 0;
+      qp.sq_own_error = 0;
+      qp.rq_error_done = 0;
     endfunction
 
     function int unsigned post_send(int engine, int qpn, longint unsigned wr_id,
@@ -171,6 +179,53 @@ package nv_tb_model_pkg;
     function void expect_drain(int engine, int qpn, int reason);
       nv_tb_qp qp = find(engine, qpn);
       qp.drain = reason;
+    endfunction
+
+    // FAILED TRANSFERS
+    // The error tap reports every burst answered with an error, and the model
+    // ties it to the entry that must carry DMA_ERROR: the entry whose
+    // completion write failed, the receive entry whose buffer took the failed
+    // write, or the send entry whose message could not be read.
+    function string entry_key(int engine, int qpn, bit recv, int unsigned index);
+      return $sformatf("%0d/%0d/%0d/%0d", engine, qpn, recv, index);
+    endfunction
+
+    function void error_drain(nv_tb_qp qp);
+      if (qp.drain == DRAIN_NONE) qp.drain = ST_DMA_ERROR;
+    endfunction
+
+    function void completion_write_failed(int engine, logic [255:0] bits);
+      nv_tb_qp qp = find(engine, int'(bits[127:112]));
+      failed_completion[entry_key(engine, bits[127:112], bits[136], bits[111:96])] = 1;
+      if (qp != null) error_drain(qp);
+    endfunction
+
+    function void payload_write_failed(int engine, longint unsigned lo, longint unsigned hi);
+      foreach (qps[key]) begin
+        nv_tb_qp qp = qps[key];
+        if (qp.engine != engine) continue;
+        foreach (qp.rq_pending[i]) begin
+          nv_tb_recv_entry entry = qp.rq_pending[i];
+          if (entry.addr < hi && entry.addr + entry.length > lo) begin
+            entry.failed = 1;
+            error_drain(qp);
+          end
+        end
+      end
+    endfunction
+
+    function void payload_read_failed(int engine, longint unsigned lo, longint unsigned hi);
+      foreach (qps[key]) begin
+        nv_tb_qp qp = qps[key];
+        if (qp.engine != engine) continue;
+        foreach (qp.sq_pending[i]) begin
+          nv_tb_send_entry entry = qp.sq_pending[i];
+          if (entry.msn >= 0 && entry.addr < hi && entry.addr + entry.length > lo) begin
+            entry.failed = 1;
+            error_drain(qp);
+          end
+        end
+      end
     endfunction
 
     function void qp_closed(int engine, int qpn);
@@ -243,6 +298,8 @@ package nv_tb_model_pkg;
       nv_tb_send_entry entry;
       int normal;
       bit status_ok;
+      string key;
+      string expected;
       if (c.cq != qp.scq)
         tb_error($sformatf("model: %s send completion of QP %0d, whose send CQ is %0d", where, qp.qpn, qp.scq));
       if (qp.sq_pending.size() == 0) begin
@@ -259,20 +316,32 @@ package nv_tb_model_pkg;
       if (c.byte_count != entry.length[31:0])
         tb_error($sformatf("model: %s send byte count %0d, expected the posted %0d", where, c.byte_count, entry.length));
 
-      if (qp.drain == DRAIN_NONE) status_ok = c.status == normal;
-      else if (qp.sq_cut) status_ok = c.status == ST_FLUSHED;
-      else if (c.status == normal) status_ok = 1;
-      else if (qp.drain == ST_FLUSHED) begin
+      // Drain rule: normal completions up to the first other one, which is
+      // the error status unless an entry whose own write failed took it
+      key = entry_key(qp.engine, qp.qpn, 0, c.index);
+      if (failed_completion.exists(key)) begin
+        failed_completion.delete(key);
+        status_ok = c.status == ST_DMA_ERROR;
+        expected = "DMA_ERROR, since its completion write failed";
+        qp.sq_own_error = 1;
+      end else if (qp.drain == DRAIN_NONE) begin
+        status_ok = c.status == normal;
+        expected = status_name(normal);
+      end else if (qp.sq_cut) begin
         status_ok = c.status == ST_FLUSHED;
-        qp.sq_cut = 1;
+        expected = "FLUSHED after the queue's error completion";
+      end else if (c.status == normal && !entry.failed) begin
+        status_ok = 1;
       end else begin
-        status_ok = c.status == qp.drain;
+        int error = qp.drain == ST_FLUSHED || qp.sq_own_error ? ST_FLUSHED : qp.drain;
+        status_ok = c.status == error;
+        expected = entry.failed ? $sformatf("%s, since a payload read of its message failed", status_name(error))
+                                : $sformatf("%s or %s", status_name(normal), status_name(error));
         qp.sq_cut = 1;
       end
       if (!status_ok)
-        tb_error($sformatf("model: %s send index %0d status %s, expected %s%s", where, c.index,
-                           status_name(c.status), status_name(normal),
-                           qp.drain == DRAIN_NONE ? "" : $sformatf(" or the drain's %s", status_name(qp.drain))));
+        tb_error($sformatf("model: %s send index %0d status %s, expected %s", where, c.index,
+                           status_name(c.status), expected));
       if (c.status <= ST_FLUSHED) qp.status_count[c.status]++;
       qp.send_done++;
 
@@ -301,6 +370,7 @@ package nv_tb_model_pkg;
       nv_tb_message message;
       int normal;
       bit status_ok;
+      string key;
       if (c.cq != qp.rcq)
         tb_error($sformatf("model: %s receive completion of QP %0d, whose receive CQ is %0d", where, qp.qpn, qp.rcq));
       if (qp.rq_pending.size() == 0) begin
@@ -321,13 +391,34 @@ package nv_tb_model_pkg;
       if (peer != null && entry.position < peer.messages.size()) message = peer.messages[entry.position];
       normal = message == null ? -1 : (message.length > entry.length ? ST_LENGTH_ERROR : ST_OK);
 
-      if (qp.drain != DRAIN_NONE && (qp.rq_cut || c.status != normal || normal < 0)) begin
+      // An entry whose own completion write failed comes back with DMA_ERROR
+      key = entry_key(qp.engine, qp.qpn, 1, c.index);
+      if (failed_completion.exists(key)) begin
+        failed_completion.delete(key);
+        if (c.status != ST_DMA_ERROR)
+          tb_error($sformatf("model: %s receive index %0d status %s, expected DMA_ERROR, since its completion write failed",
+                             where, c.index, status_name(c.status)));
+        qp.rq_error_done = 1;
+        return;
+      end
+
+      // Drain rule: one DMA_ERROR, on the entry whose buffer took the failed
+      // write or on an earlier one whose completion point came after the
+      // error response, then FLUSHED
+      if (qp.drain != DRAIN_NONE && (qp.rq_cut || entry.failed || c.status != normal || normal < 0)) begin
+        bit may_error = qp.drain == ST_DMA_ERROR && !qp.rq_error_done && (entry.failed || readback_errors[qp.engine] != 0);
+        foreach (qp.rq_pending[i]) if (qp.rq_pending[i].failed) may_error = qp.drain == ST_DMA_ERROR && !qp.rq_error_done;
         if (qp.rq_cut) status_ok = c.status == ST_FLUSHED;
-        else status_ok = c.status == ST_FLUSHED || (qp.drain == ST_DMA_ERROR && c.status == ST_DMA_ERROR);
-        qp.rq_cut = 1;
+        else if (entry.failed) status_ok = c.status == ST_DMA_ERROR;
+        else status_ok = c.status == ST_FLUSHED || (c.status == ST_DMA_ERROR && may_error);
         if (!status_ok)
-          tb_error($sformatf("model: %s receive index %0d status %s during a drain for %s", where, c.index,
-                             status_name(c.status), status_name(qp.drain)));
+          tb_error($sformatf("model: %s receive index %0d status %s during a drain for %s, expected %s", where, c.index,
+                             status_name(c.status), status_name(qp.drain),
+                             qp.rq_cut ? "FLUSHED after the queue's first drain completion"
+                             : entry.failed ? "DMA_ERROR, since a payload write into its buffer failed"
+                             : may_error ? "FLUSHED or DMA_ERROR" : "FLUSHED, no payload write of the queue failed"));
+        if (c.status == ST_DMA_ERROR) qp.rq_error_done = 1;
+        qp.rq_cut = 1;
         return;
       end
       if (message == null) begin
@@ -440,12 +531,19 @@ package nv_tb_model_pkg;
       data_frames_checked[engine]++;
       if (frame[46] != 0 || frame[52] != 0 || frame[53] != 0)
         tb_error($sformatf("%s has nonzero reserved header bytes", where));
-      msn = be(frame, 50, 2);
-      offset = be(frame, 54, 4);
-      if (msn >= qp.messages.size()) begin
-        tb_error($sformatf("%s carries message %0d of QP %0d, only %0d posted", where, msn, qp.qpn, qp.messages.size()));
-        return;
+      // The header holds the low 16 bits of the message number: the latest
+      // posted message with those bits is the one
+      begin
+        int latest = qp.messages.size() - 1;
+        int field = be(frame, 50, 2);
+        msn = latest - ((latest - field) & 16'hFFFF);
+        if (latest < 0 || msn < 0) begin
+          tb_error($sformatf("%s carries message %0d of QP %0d, only %0d posted", where, field, qp.qpn,
+                             qp.messages.size()));
+          return;
+        end
       end
+      offset = be(frame, 54, 4);
       begin
         nv_tb_message message = qp.messages[msn];
         longint unsigned mtu = 64'd1 << qp.mtu_log;
@@ -511,3 +609,166 @@ package nv_tb_model_pkg;
   endfunction
 
 endpackage
+
+// Reports every AXI burst of one host memory answered with an error to the model
+module nv_tb_error_tap
+  import nv_tb_pkg::*;
+  import nv_tb_model_pkg::*;
+#(
+  parameter int ENGINE = 0
+) (
+  input logic          clk,
+  input logic          rst_n,
+  input logic          awvalid,
+  input logic          awready,
+  input logic [5:0]    awid,
+  input logic [63:0]   awaddr,
+  input logic [7:0]    awlen,
+  input logic          wvalid,
+  input logic          wready,
+  input logic [1023:0] wdata,
+  input logic [127:0]  wstrb,
+  input logic          bvalid,
+  input logic          bready,
+  input logic [5:0]    bid,
+  input logic [1:0]    bresp,
+  input logic          arvalid,
+  input logic          arready,
+  input logic [5:0]    arid,
+  input logic [63:0]   araddr,
+  input logic [7:0]    arlen,
+  input logic          rvalid,
+  input logic          rready,
+  input logic [5:0]    rid,
+  input logic [1:0]    rresp,
+  input logic          rlast
+);
+
+  localparam int PAYLOAD_WRITE_ID = 'h00;
+  localparam int COMPLETION_WRITE_ID = 'h30;
+  localparam int LAST_PAYLOAD_READ_ID = 'h21;
+  localparam int READBACK_ID = 'h31;
+
+  typedef struct {
+    int              id;
+    longint unsigned addr;
+    int              beats;
+    logic [1023:0]   data[$];
+    logic [127:0]    strb[$];
+    bit              error;
+  } burst_t;
+
+  burst_t        addresses[$];   // write address taken, data not complete, in AW order
+  logic [1023:0] data_q[$];      // write data ahead of its address
+  logic [127:0]  strb_q[$];
+  burst_t        writes[int][$]; // complete writes by ID, waiting for the response
+  burst_t        reads[int][$];  // reads by ID, waiting for the last beat
+
+  function automatic void write_failed(int id, burst_t b);
+    nv_tb_model m = get_model();
+    if (id == COMPLETION_WRITE_ID) begin
+      foreach (b.data[i])
+        for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
+          if (b.strb[i][CQE_BYTES * k +: CQE_BYTES] == '1) m.completion_write_failed(ENGINE, b.data[i][256 * k +: 256]);
+    end else if (id == PAYLOAD_WRITE_ID) begin
+      longint unsigned lo = b.addr + LINE_BYTES * b.beats;
+      longint unsigned hi = b.addr;
+      foreach (b.strb[i])
+        for (int j = 0; j < LINE_BYTES; j++)
+          if (b.strb[i][j]) begin
+            longint unsigned byte_addr = b.addr + LINE_BYTES * i + j;
+            if (byte_addr < lo) lo = byte_addr;
+            if (byte_addr + 1 > hi) hi = byte_addr + 1;
+          end
+      if (hi > lo) m.payload_write_failed(ENGINE, lo, hi);
+    end
+  endfunction
+
+  function automatic void read_failed(int id, burst_t b);
+    nv_tb_model m = get_model();
+    if (id <= LAST_PAYLOAD_READ_ID) m.payload_read_failed(ENGINE, b.addr, b.addr + LINE_BYTES * b.beats);
+    else if (id == READBACK_ID) m.readback_errors[ENGINE]++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      addresses.delete();
+      data_q.delete();
+      strb_q.delete();
+      writes.delete();
+      reads.delete();
+    end else begin
+      if (awvalid && awready) begin
+        burst_t b;
+        b.id = awid;
+        b.addr = {awaddr[63:7], 7'd0};
+        b.beats = awlen + 1;
+        b.error = 0;
+        addresses.push_back(b);
+      end
+      if (wvalid && wready) begin
+        data_q.push_back(wdata);
+        strb_q.push_back(wstrb);
+      end
+      while (addresses.size() != 0 && data_q.size() != 0) begin
+        addresses[0].data.push_back(data_q.pop_front());
+        addresses[0].strb.push_back(strb_q.pop_front());
+        if (addresses[0].data.size() == addresses[0].beats) begin
+          automatic burst_t b = addresses.pop_front();
+          writes[b.id].push_back(b);
+        end
+      end
+      if (bvalid && bready && writes.exists(bid) && writes[bid].size() != 0) begin
+        automatic burst_t b = writes[bid].pop_front();
+        if (bresp != 2'b00) write_failed(bid, b);
+      end
+
+      if (arvalid && arready) begin
+        burst_t b;
+        b.id = arid;
+        b.addr = {araddr[63:7], 7'd0};
+        b.beats = arlen + 1;
+        b.error = 0;
+        reads[arid].push_back(b);
+      end
+      if (rvalid && rready && reads.exists(rid) && reads[rid].size() != 0) begin
+        if (rresp != 2'b00) reads[rid][0].error = 1;
+        if (rlast) begin
+          automatic burst_t b = reads[rid].pop_front();
+          if (b.error) read_failed(rid, b);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind nv_tb_axi_mem nv_tb_error_tap #(
+  .ENGINE (ENGINE)
+) u_error_tap (
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .awvalid (awvalid),
+  .awready (awready),
+  .awid    (awid),
+  .awaddr  (awaddr),
+  .awlen   (awlen),
+  .wvalid  (wvalid),
+  .wready  (wready),
+  .wdata   (wdata),
+  .wstrb   (wstrb),
+  .bvalid  (bvalid),
+  .bready  (bready),
+  .bid     (bid),
+  .bresp   (bresp),
+  .arvalid (arvalid),
+  .arready (arready),
+  .arid    (arid),
+  .araddr  (araddr),
+  .arlen   (arlen),
+  .rvalid  (rvalid),
+  .rready  (rready),
+  .rid     (rid),
+  .rresp   (rresp),
+  .rlast   (rlast)
+);

@@ -204,10 +204,11 @@ the README.
      - Errors enter the QP pipeline ahead of every other request, one a
        cycle, and the completion writer and the fetch hold theirs until
        taken, so nothing is queued. A failed completion write is written
-       again with DMA_ERROR. The drain writes its error status only when no
-       send completion of the QP carries DMA_ERROR already.
+       again, with DMA_ERROR on the first entry of each QP in it. The drain
+       writes its error status only when no send completion of the QP
+       carries DMA_ERROR already.
      - ``host_if`` unit test (errors on 64 QPs in one burst, failed wr_id
-       read, failed completion write), ``cmpl_writer``
+       read, failed completion write), ``cmpl_writer``, ``cq_write_beat``
    * - 25
      - Table instructions arrive every cycle (GI_UPDATE for other QPs). They
        take the generator's first stage ahead of every data and resend turn,

@@ -615,10 +615,10 @@ payload read issued for it has returned. It then writes the remaining
 completions in order: for an error, the status (RETRY_EXCEEDED or
 DMA_ERROR) for the oldest uncompleted send entry, and FLUSHED for every
 other posted send entry and every posted receive entry that has not
-completed; for a reset, FLUSHED for all of them. A send completion whose
-work entry could not be read back, or whose entry write failed and was
-written again, carries DMA_ERROR itself, and the drain then writes FLUSHED
-for the oldest uncompleted send entry as well. Then the QP is in error (or in
+completed; for a reset, FLUSHED for all of them. A completion write that
+fails is written again. The first entry of each QP in it carries DMA_ERROR,
+and the other entries their own status. When that entry is a send, the drain
+writes FLUSHED for the oldest uncompleted send entry as well. Then the QP is in error (or in
 reset after qp_reset). No write for the QP reaches host
 memory after its FLUSHED completions.
 

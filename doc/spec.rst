@@ -570,9 +570,10 @@ order and would otherwise wait on that slot for ever. New jobs wait until the
 rewrite is in the completion writer, and the drain counts the entry done when
 the rewrite is. A rewrite that fails as well leaves the slot unwritten. A
 failed write counts once in ``HI_AXI_ERROR``. Only the first entry of each
-QP in a failed write, and no drain entry, is written again with DMA_ERROR.
-The others are written again with their own status, so a QP never gets a
-second error completion from the completion writer.
+QP in a failed write, whether a send or a receive, and no drain entry, is
+written again with DMA_ERROR. The others are written again with their own
+status, so one failed write gives a QP at most one error completion. Two
+failed writes that hold entries of one QP give it two.
 
 AXI arbitration: read addresses of the generator and the host interface
 round robin, write bursts of placement and the host interface round robin

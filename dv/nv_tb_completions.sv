@@ -61,6 +61,7 @@ package nv_tb_completions_pkg;
     bit              held;             // software does not poll this ring
     logic [255:0]    shadow[int];      // last content written to each slot
     logic [255:0]    failed[int];      // slots whose write failed, waiting for the rewrite
+    int              failed_status[int];  // status the rewrite of each must carry
     int              rewrites;
     int              repeats;
 
@@ -80,6 +81,7 @@ package nv_tb_completions_pkg;
       completed = 0;
       shadow.delete();
       failed.delete();
+      failed_status.delete();
     endfunction
   endclass
 
@@ -90,15 +92,16 @@ package nv_tb_completions_pkg;
     int           slot;
     nv_tb_cqe_t   entry;
     int           beat_entries;
+    int           rewrite_status;
     bit           rewritten;
   endclass
 
   // Status rules of a QP drained for a failed completion write
   class nv_tb_taken_qp;
-    bit failed_key[string];
+    int rewrite_status[string];   // by queue and index
     bit flushed[2];
     int dma_errors[2];
-    int failed_sends;
+    int error_sends;              // failed sends written again with DMA_ERROR
     int count[2][5];
   endclass
 
@@ -174,8 +177,10 @@ package nv_tb_completions_pkg;
     // WRITE CHECK
     // Every completion write is held against the ring sequence: a new entry
     // goes to slot (written mod size) with that pass's phase and only into a
-    // slot software has returned, a failed entry comes back once with
-    // DMA_ERROR, and nothing else lands in a ring.
+    // slot software has returned, a failed entry comes back once, and nothing
+    // else lands in a ring. Of the entries of one failed write, the first of
+    // each QP comes back with DMA_ERROR unless the drain wrote it (FLUSHED or
+    // a send's RETRY_EXCEEDED), and every other one with its own status.
     function nv_tb_cq_ring ring_at(int e, longint unsigned addr);
       foreach (cq_rings[key])
         if (cq_rings[key].engine == e && cq_rings[key].holds(addr)) return cq_rings[key];
@@ -209,10 +214,27 @@ package nv_tb_completions_pkg;
         end
         check_entry_write(r, int'((addr - r.base) / CQE_BYTES), b.data[256 * k +: 256], b.error, beat_failures);
       end
-      if (b.id == CPL_WRITE_ID && entries > 0) begin
+      if (b.id == CPL_WRITE_ID && entries > 0)
         beat_histogram[entries] = beat_histogram.exists(entries) ? beat_histogram[entries] + 1 : 1;
-        foreach (beat_failures[i]) beat_failures[i].beat_entries = entries;
+
+      // Rewrite status of each failed entry
+      begin
+        bit qp_seen[int];
+        foreach (beat_failures[i]) begin
+          nv_tb_failed_entry f = beat_failures[i];
+          nv_tb_cq_ring r = ring(f.engine, f.cq);
+          f.beat_entries = entries;
+          f.rewrite_status = qp_seen.exists(f.entry.qpn) || drain_entry(f.entry) ? f.entry.status : ST_DMA_ERROR;
+          qp_seen[f.entry.qpn] = 1;
+          r.failed_status[f.slot] = f.rewrite_status;
+          take_over(f.engine, f.entry, f.rewrite_status);
+        end
       end
+    endfunction
+
+    // FLUSHED, or the error status the drain gives the oldest send
+    function bit drain_entry(nv_tb_cqe_t c);
+      return c.status == ST_FLUSHED || (!c.recv && c.status == ST_RETRY_EXCEEDED);
     endfunction
 
     function void check_entry_write(nv_tb_cq_ring r, int slot, logic [255:0] bits, bit error,
@@ -225,12 +247,22 @@ package nv_tb_completions_pkg;
       // Rewrite of an entry whose write failed
       if (r.failed.exists(slot)) begin
         nv_tb_cqe_t f = unpack_cqe(r.failed[slot]);
-        if (c.status != ST_DMA_ERROR || c.wr_id != f.wr_id || c.index != f.index || c.qpn != f.qpn ||
-            c.recv != f.recv || cqe_phase(bits) != cqe_phase(r.failed[slot]) || (!f.recv && c.byte_count != f.byte_count))
-          tb_error($sformatf("%s rewritten as QPN %0d %s index %0d wr_id 0x%0h bytes %0d %s phase %0d, expected the failed entry (QPN %0d index %0d wr_id 0x%0h bytes %0d) with DMA_ERROR",
+        int status = r.failed_status.exists(slot) ? r.failed_status[slot] : ST_DMA_ERROR;
+        bit match;
+        if (status == ST_DMA_ERROR)
+          match = c.status == ST_DMA_ERROR && c.wr_id == f.wr_id && c.index == f.index && c.qpn == f.qpn &&
+                  c.recv == f.recv && cqe_phase(bits) == cqe_phase(r.failed[slot]) && c.reserved_ok &&
+                  (f.recv || c.byte_count == f.byte_count);
+        else
+          match = bits == r.failed[slot];
+        if (!match)
+          tb_error($sformatf("%s rewritten as QPN %0d %s index %0d wr_id 0x%0h bytes %0d %s phase %0d, expected the failed entry (QPN %0d %s index %0d wr_id 0x%0h bytes %0d %s) with %s",
                              where, c.qpn, c.recv ? "recv" : "send", c.index, c.wr_id, c.byte_count,
-                             status_name(c.status), cqe_phase(bits), f.qpn, f.index, f.wr_id, f.byte_count));
+                             status_name(c.status), cqe_phase(bits), f.qpn, f.recv ? "recv" : "send", f.index, f.wr_id,
+                             f.byte_count, status_name(f.status),
+                             status == ST_DMA_ERROR ? "DMA_ERROR" : "every bit unchanged"));
         r.failed.delete(slot);
+        r.failed_status.delete(slot);
         foreach (failures[i])
           if (failures[i].engine == r.engine && failures[i].cq == r.cq && failures[i].slot == slot)
             failures[i].rewritten = 1;
@@ -257,7 +289,6 @@ package nv_tb_completions_pkg;
           r.failed[slot] = bits;
           failures.push_back(f);
           beat_failures.push_back(f);
-          take_over(r.engine, c);
         end else begin
           r.shadow[slot] = bits;
         end
@@ -280,16 +311,16 @@ package nv_tb_completions_pkg;
 
     // DRAINED QPS
     // From a failed completion write on, the test judges the QP's entries
-    // itself: the failed entries carry DMA_ERROR, the send queue has one error
-    // completion, and FLUSHED ends each queue.
-    function void take_over(int e, nv_tb_cqe_t c);
+    // itself: a failed entry reads the status of its rewrite, the send queue
+    // has one error completion, and FLUSHED ends each queue.
+    function void take_over(int e, nv_tb_cqe_t c, int rewrite_status);
       int key = e * 65536 + c.qpn;
       if (!taken.exists(key)) begin
         taken[key] = new;
         model.expect_drain(e, c.qpn, ST_DMA_ERROR);
       end
-      taken[key].failed_key[$sformatf("%0d/%0d", c.recv, c.index)] = 1;
-      if (!c.recv) taken[key].failed_sends++;
+      taken[key].rewrite_status[$sformatf("%0d/%0d", c.recv, c.index)] = rewrite_status;
+      if (!c.recv && rewrite_status == ST_DMA_ERROR) taken[key].error_sends++;
     endfunction
 
     function void taken_completion(int e, nv_tb_cqe_t c);
@@ -297,9 +328,20 @@ package nv_tb_completions_pkg;
       nv_tb_qp qp = model.find(e, c.qpn);
       string where = $sformatf("cq: engine %0d CQ %0d slot %0d QPN %0d %s index %0d", e, c.cq, c.slot, c.qpn,
                                c.recv ? "recv" : "send", c.index);
-      bit failed = t.failed_key.exists($sformatf("%0d/%0d", c.recv, c.index));
+      string failed_key = $sformatf("%0d/%0d", c.recv, c.index);
+      string model_key = model.entry_key(e, c.qpn, c.recv, c.index);
+      int rewrite = t.rewrite_status.exists(failed_key) ? t.rewrite_status[failed_key] : -1;
       int normal;
       model.completions_seen[e]++;
+
+      // The model's error tap applies the same rule on its own
+      if (model.failed_completion.exists(model_key) != (rewrite >= 0) ||
+          (rewrite >= 0 && model.failed_completion[model_key] != rewrite))
+        tb_error($sformatf("%s: the completion tap expects the rewrite %s, the model's error tap %s", where,
+                           rewrite >= 0 ? status_name(rewrite) : "none",
+                           model.failed_completion.exists(model_key) ? status_name(model.failed_completion[model_key])
+                                                                     : "none"));
+      model.failed_completion.delete(model_key);
       if (!c.reserved_ok) tb_error($sformatf("%s has nonzero reserved bits", where));
       if (c.status <= ST_FLUSHED) t.count[c.recv][c.status]++;
       if (c.recv) begin
@@ -341,13 +383,18 @@ package nv_tb_completions_pkg;
         if (c.status <= ST_FLUSHED) qp.status_count[c.status]++;
       end
 
-      if (failed) begin
+      if (rewrite == ST_DMA_ERROR) begin
         if (c.status != ST_DMA_ERROR)
-          tb_error($sformatf("%s: its first write failed, so it must read DMA_ERROR, not %s", where,
-                             status_name(c.status)));
+          tb_error($sformatf("%s: its first write failed as the QP's first entry in that write, so it must read DMA_ERROR, not %s",
+                             where, status_name(c.status)));
         t.dma_errors[c.recv]++;
         return;
       end
+
+      // Written again with its own status, then held to the queue's rules
+      if (rewrite >= 0 && c.status != rewrite)
+        tb_error($sformatf("%s: its first write failed behind another entry of the QP or as a drain entry, so it must read its own %s, not %s",
+                           where, status_name(rewrite), status_name(c.status)));
       if (t.flushed[c.recv]) begin
         if (c.status != ST_FLUSHED)
           tb_error($sformatf("%s %s after the queue's drain began, expected FLUSHED", where, status_name(c.status)));
@@ -357,7 +404,7 @@ package nv_tb_completions_pkg;
         t.flushed[c.recv] = 1;
         return;
       end
-      if (!c.recv && c.status == ST_DMA_ERROR && t.failed_sends == 0 && t.dma_errors[0] == 0) begin
+      if (!c.recv && c.status == ST_DMA_ERROR && t.error_sends == 0 && t.dma_errors[0] == 0) begin
         t.dma_errors[0]++;
         t.flushed[0] = 1;
         return;
@@ -365,7 +412,7 @@ package nv_tb_completions_pkg;
       if (c.status != normal)
         tb_error($sformatf("%s %s, expected %s, FLUSHED%s", where, status_name(c.status),
                            normal < 0 ? "no completion before the drain" : status_name(normal),
-                           !c.recv && t.failed_sends == 0 ? " or one DMA_ERROR" : ""));
+                           !c.recv && t.error_sends == 0 ? " or one DMA_ERROR" : ""));
     endfunction
 
     // POLLING
@@ -742,8 +789,9 @@ package nv_tb_completions_pkg;
     // FAILED COMPLETION WRITE
     // Four QPs of A share a ring of 64 entries, and the first completion write
     // to its second line answers SLVERR. Every entry of that beat is written
-    // once more with DMA_ERROR, each QP with such an entry drains and ends in
-    // error with DMA_ERROR, and the others are unaffected. Two receive
+    // once more, the first of each QP with DMA_ERROR and the rest with their
+    // own status, each QP with such an entry drains and ends in error with
+    // DMA_ERROR, and the others are unaffected. Two receive
     // entries a QP of A have no message, so a drain has entries to flush and
     // the other QPs are reset at the end.
     task test_cq_write_beat();
@@ -753,6 +801,7 @@ package nv_tb_completions_pkg;
       nv_tb_error_range range;
       nv_tb_cq_ring r;
       longint unsigned lengths[$];
+      int unsigned axi_errors;
       void'($value$plusargs("CQ_PER_QUEUE=%d", per_queue));
       axi_error_expected[0] = 1;
       check_packet_count = 0;
@@ -810,22 +859,26 @@ package nv_tb_completions_pkg;
           nv_tb_taken_qp t = taken[qa[i]];
           expect_qp_state(0, qa[i], QP_STATE_ERROR, ST_DMA_ERROR);
           wait_qp_state(1, qb[i], QP_STATE_RESET);
-          if (t.failed_sends == 0 && t.count[0][ST_FLUSHED] != 0 && t.dma_errors[0] != 1)
+          if (t.error_sends == 0 && t.count[0][ST_FLUSHED] != 0 && t.dma_errors[0] != 1)
             tb_error($sformatf("cq_write_beat: QP %0d flushed its send queue with %0d DMA_ERROR send completions, expected 1",
                                qa[i], t.dma_errors[0]));
           $display("figure: cq_write_beat QP %0d: %0d failed entries; sends %0d OK %0d DMA_ERROR %0d FLUSHED; receives %0d OK %0d DMA_ERROR %0d FLUSHED",
-                   qa[i], t.failed_key.size(), t.count[0][ST_OK], t.count[0][ST_DMA_ERROR], t.count[0][ST_FLUSHED],
+                   qa[i], t.rewrite_status.size(), t.count[0][ST_OK], t.count[0][ST_DMA_ERROR], t.count[0][ST_FLUSHED],
                    t.count[1][ST_OK], t.count[1][ST_DMA_ERROR], t.count[1][ST_FLUSHED]);
         end else begin
           wait_qp_state(0, qa[i], QP_STATE_RESET);
         end
       end
       foreach (failures[i])
-        $display("figure: cq_write_beat failed entry: slot %0d QPN %0d %s index %0d, %0d entries in its beat, %s",
+        $display("figure: cq_write_beat failed entry: slot %0d QPN %0d %s index %0d %s, %0d entries in its beat, %s",
                  failures[i].slot, failures[i].entry.qpn, failures[i].entry.recv ? "recv" : "send",
-                 failures[i].entry.index, failures[i].beat_entries,
-                 failures[i].rewritten ? "written again" : "never written again");
+                 failures[i].entry.index, status_name(failures[i].entry.status), failures[i].beat_entries,
+                 failures[i].rewritten ? $sformatf("written again with %s", status_name(failures[i].rewrite_status))
+                                       : "never written again");
       if (failures.size() == 0) tb_error("cq_write_beat: the failed burst carried no completion entry");
+      counter(0, "HI_AXI_ERROR", axi_errors);
+      if (axi_errors != range.hits)
+        tb_error($sformatf("cq_write_beat: HI_AXI_ERROR %0d, expected %0d, one a failed write", axi_errors, range.hits));
       $display("figure: cq_write_beat %0d completion writes answered SLVERR, %0d entries in them; completion write beats by entries:%s",
                range.hits, failures.size(), histogram_line());
     endtask

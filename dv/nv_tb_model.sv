@@ -81,7 +81,7 @@ package nv_tb_model_pkg;
     bit              scramble_after_send = 1;
     longint unsigned scramble_limit = 64'd1 << 20;
     int              verbose;
-    bit              failed_completion[string];   // engine/QPN/recv/index of entries whose write failed
+    int              failed_completion[string];   // status of the rewrite, by engine/QPN/recv/index
     int              readback_errors[2];          // wr_id reads answered with an error
 
     function new();
@@ -183,9 +183,11 @@ package nv_tb_model_pkg;
 
     // FAILED TRANSFERS
     // The error tap reports every burst answered with an error, and the model
-    // ties it to the entry that must carry DMA_ERROR: the entry whose
-    // completion write failed, the receive entry whose buffer took the failed
-    // write, or the send entry whose message could not be read.
+    // ties it to the entry that must carry DMA_ERROR: the first entry of each
+    // QP in a failed completion write unless the drain wrote it, the receive
+    // entry whose buffer took the failed write, or the send entry whose
+    // message could not be read. The other entries of a failed completion
+    // write are written again with their own status.
     function string entry_key(int engine, int qpn, bit recv, int unsigned index);
       return $sformatf("%0d/%0d/%0d/%0d", engine, qpn, recv, index);
     endfunction
@@ -194,9 +196,9 @@ package nv_tb_model_pkg;
       if (qp.drain == DRAIN_NONE) qp.drain = ST_DMA_ERROR;
     endfunction
 
-    function void completion_write_failed(int engine, logic [255:0] bits);
+    function void completion_write_failed(int engine, logic [255:0] bits, int rewrite_status);
       nv_tb_qp qp = find(engine, int'(bits[127:112]));
-      failed_completion[entry_key(engine, bits[127:112], bits[136], bits[111:96])] = 1;
+      failed_completion[entry_key(engine, bits[127:112], bits[136], bits[111:96])] = rewrite_status;
       if (qp != null) error_drain(qp);
     endfunction
 
@@ -300,6 +302,7 @@ package nv_tb_model_pkg;
       bit status_ok;
       string key;
       string expected;
+      int rewrite;
       if (c.cq != qp.scq)
         tb_error($sformatf("model: %s send completion of QP %0d, whose send CQ is %0d", where, qp.qpn, qp.scq));
       if (qp.sq_pending.size() == 0) begin
@@ -319,10 +322,14 @@ package nv_tb_model_pkg;
       // Drain rule: normal completions up to the first other one, which is
       // the error status unless an entry whose own write failed took it
       key = entry_key(qp.engine, qp.qpn, 0, c.index);
-      if (failed_completion.exists(key)) begin
-        failed_completion.delete(key);
+      rewrite = failed_completion.exists(key) ? failed_completion[key] : -1;
+      failed_completion.delete(key);
+      if (rewrite >= 0 && rewrite != ST_DMA_ERROR && c.status != rewrite)
+        tb_error($sformatf("model: %s send index %0d status %s, expected its own %s, since its completion write failed behind another entry of the QP or as a drain entry",
+                           where, c.index, status_name(c.status), status_name(rewrite)));
+      if (rewrite == ST_DMA_ERROR) begin
         status_ok = c.status == ST_DMA_ERROR;
-        expected = "DMA_ERROR, since its completion write failed";
+        expected = "DMA_ERROR, since its completion write failed as the QP's first entry in that write";
         qp.sq_own_error = 1;
       end else if (qp.drain == DRAIN_NONE) begin
         status_ok = c.status == normal;
@@ -371,6 +378,7 @@ package nv_tb_model_pkg;
       int normal;
       bit status_ok;
       string key;
+      int rewrite;
       if (c.cq != qp.rcq)
         tb_error($sformatf("model: %s receive completion of QP %0d, whose receive CQ is %0d", where, qp.qpn, qp.rcq));
       if (qp.rq_pending.size() == 0) begin
@@ -391,16 +399,21 @@ package nv_tb_model_pkg;
       if (peer != null && entry.position < peer.messages.size()) message = peer.messages[entry.position];
       normal = message == null ? -1 : (message.length > entry.length ? ST_LENGTH_ERROR : ST_OK);
 
-      // An entry whose own completion write failed comes back with DMA_ERROR
+      // An entry whose completion write failed comes back with DMA_ERROR as
+      // the QP's first entry in that write, else with its own status
       key = entry_key(qp.engine, qp.qpn, 1, c.index);
-      if (failed_completion.exists(key)) begin
-        failed_completion.delete(key);
+      rewrite = failed_completion.exists(key) ? failed_completion[key] : -1;
+      failed_completion.delete(key);
+      if (rewrite == ST_DMA_ERROR) begin
         if (c.status != ST_DMA_ERROR)
-          tb_error($sformatf("model: %s receive index %0d status %s, expected DMA_ERROR, since its completion write failed",
+          tb_error($sformatf("model: %s receive index %0d status %s, expected DMA_ERROR, since its completion write failed as the QP's first entry in that write",
                              where, c.index, status_name(c.status)));
         qp.rq_error_done = 1;
         return;
       end
+      if (rewrite >= 0 && c.status != rewrite)
+        tb_error($sformatf("model: %s receive index %0d status %s, expected its own %s, since its completion write failed behind another entry of the QP or as a drain entry",
+                           where, c.index, status_name(c.status), status_name(rewrite)));
 
       // Drain rule: one DMA_ERROR, on the entry whose buffer took the failed
       // write or on an earlier one whose completion point came after the
@@ -664,12 +677,27 @@ module nv_tb_error_tap
   burst_t        writes[int][$]; // complete writes by ID, waiting for the response
   burst_t        reads[int][$];  // reads by ID, waiting for the last beat
 
+  // FLUSHED, or the error status the drain gives the oldest send
+  function automatic bit drain_entry(logic [255:0] bits);
+    return bits[135:128] == ST_FLUSHED || (!bits[136] && bits[135:128] == ST_RETRY_EXCEEDED);
+  endfunction
+
   function automatic void write_failed(int id, burst_t b);
     nv_tb_model m = get_model();
     if (id == COMPLETION_WRITE_ID) begin
+      bit qp_seen[int];
       foreach (b.data[i])
         for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
-          if (b.strb[i][CQE_BYTES * k +: CQE_BYTES] == '1) m.completion_write_failed(ENGINE, b.data[i][256 * k +: 256]);
+          if (b.strb[i][CQE_BYTES * k +: CQE_BYTES] == '1) begin
+            logic [255:0] bits = b.data[i][256 * k +: 256];
+            int qpn = int'(bits[127:112]);
+            int status = qp_seen.exists(qpn) || drain_entry(bits) ? int'(bits[135:128]) : ST_DMA_ERROR;
+
+            // A rewrite that fails leaves its slot unwritten and takes no turn
+            if (m.failed_completion.exists(m.entry_key(ENGINE, qpn, bits[136], bits[111:96]))) continue;
+            qp_seen[qpn] = 1;
+            m.completion_write_failed(ENGINE, bits, status);
+          end
     end else if (id == PAYLOAD_WRITE_ID) begin
       longint unsigned lo = b.addr + LINE_BYTES * b.beats;
       longint unsigned hi = b.addr;

@@ -17,7 +17,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, and events at every spacing |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
-| `nv_tb_completions.sv` | completion ring tests with their own poller and a tap on the write channels of each memory, which holds every completion write against the ring sequence: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, and an engine reset with completion writes open |
+| `nv_tb_completions.sv` | completion ring tests with their own poller and a tap on the write channels of each memory, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, and an engine reset with completion writes open |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
@@ -77,7 +77,12 @@ Where the documents leave a choice open, the model takes the one below.
 - A message longer than its receive buffer completes LENGTH_ERROR with the message length as byte count. Its packets that fit the buffer whole are written, and the others are not (the packet rule of receive placement). The sender completes OK.
 - A send completion carries the posted length whatever its status, also FLUSHED and error completions. The byte count of a FLUSHED or DMA_ERROR receive completion is not checked.
 - During a drain a queue may still complete entries normally, and from its first drain completion on only the drain pattern is accepted: the error status once for the oldest send, then FLUSHED.
-- The model ties DMA_ERROR to the transfer that failed, which a tap on each memory reports. An entry whose completion write failed must read DMA_ERROR, and the oldest uncompleted send is then FLUSHED rather than DMA_ERROR. No send at or after one whose payload read failed completes normally. The one receive DMA_ERROR goes to the entry whose buffer took the failed write, or to an earlier entry whose completion point came after the error response (the status follows a failed write of the QP), and no receive completion reads DMA_ERROR when no write of the QP failed. A failed wr_id read is not tied to its entry.
+- The model ties DMA_ERROR to the transfer that failed, which a tap on each memory reports. No send at or after one whose payload read failed completes normally. The one receive DMA_ERROR goes to the entry whose buffer took the failed write, or to an earlier entry whose completion point came after the error response (the status follows a failed write of the QP), and no receive completion reads DMA_ERROR when no write of the QP failed. A failed wr_id read is not tied to its entry.
+- Of the entries of one failed completion write, the first of each QP is written again with DMA_ERROR and every other one with its own status. We take "each QP" to mean the QP, not each of its queues, because the rule is there so that a QP gets no second error completion from the completion writer. A send and a receive of one QP in the same failed write therefore give one DMA_ERROR, on whichever comes first in the line.
+- A drain entry (FLUSHED, or the RETRY_EXCEEDED the drain gives the oldest send) keeps its status when it is written again, also as the QP's first entry in the write, and then no entry of that QP in that write takes DMA_ERROR. The drain order puts every drain entry of a QP behind its other completions, so a QP's first entry is a drain entry only when all of its entries in the write are. A send whose own status is DMA_ERROR is written again with DMA_ERROR in either reading.
+- When the QP's DMA_ERROR went to a receive entry, no send of the QP carries DMA_ERROR, so the drain gives DMA_ERROR to the oldest send not yet completed, and a send that failed in the same write but was written again with OK counts as completed. The QP then has one DMA_ERROR on each queue.
+- The rule is applied to each failed write on its own. Two failed writes that hold entries of one QP give it a DMA_ERROR from each, although the specification says a QP never gets a second error completion from the completion writer. No test of `tests.list` fails more than one completion write, so this reading is not exercised.
+- A rewrite that fails as well is not counted among the entries of its write, because it is never written again. The next entry of its QP in that write takes the DMA_ERROR.
 - Read data of different IDs is not interleaved beat by beat unless `+AXI_INTERLEAVE=1`. AXI4 allows it, but the interface document does not say whether the engine takes it.
 - The backpressure test leaves gaps inside received frames (`+LINK_BUBBLE_PCT`). AXI4-Stream allows them and the interface document does not exclude them.
 

@@ -168,7 +168,7 @@ packets of the same QP:
 - A LENGTH_ERROR packet still consumes its PSN (its bit is set and rcv_nxt
   moves over it), so the message reaches its completion point and completes
   with LENGTH_ERROR. DMA_ERROR takes precedence over LENGTH_ERROR.
-- RX_COMPLETE events are merged per QP in a 32-entry queue and take the
+- RX_COMPLETE events are merged per QP in a 128-entry queue and take the
   cycles RX_DATA leaves free, so there can be fewer RX_COMPLETE events than
   completions. Each carries the latest confirmed count.
 - ``rcv_init`` and ``rq_fill`` have no ready. The host interface sends at

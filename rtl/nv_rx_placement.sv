@@ -66,7 +66,7 @@ module nv_rx_placement
   localparam int unsigned EV_DEPTH = 16;
   localparam int unsigned WORK_DEPTH = 16;
   localparam int unsigned TRACK_DEPTH = 512;
-  localparam int unsigned CPL_SLOTS = 32;
+  localparam int unsigned CPL_SLOTS = 128;
   localparam int unsigned EV_CW = $clog2(EV_DEPTH + 2);
   localparam int unsigned WORK_CW = $clog2(WORK_DEPTH + 2);
   localparam int unsigned CPL_CW = $clog2(CPL_SLOTS + 1);

@@ -574,6 +574,8 @@ module nv_host_cmpl
   // ENTRY BUILD
   logic              aw_pending;
   logic              aw_drop;
+  logic              aw_step;  // the write walker moves on
+  trk_ptr_t          aw_ptr_step;
   logic              result_ready;
   logic              build_valid;
   logic              build_read;
@@ -586,8 +588,6 @@ module nv_host_cmpl
   logic [LANE_W-1:0] build_lane;
 
   assign aw_pending   = (aw_ptr != tail);
-  assign aw_drop      = dropped[aw_ptr[TRK_AW-1:0]];
-  assign aw_read      = !no_read[aw_ptr[TRK_AW-1:0]];
   assign result_ready = (rd_returned != rd_used);
   assign build_free   = !build_valid || build_load;
   assign aw_issue     = aw_pending && !aw_drop && (!aw_read || result_ready) && build_free;
@@ -598,8 +598,8 @@ module nv_host_cmpl
       rd_used     <= '0;
       build_valid <= 1'b0;
     end else begin
-      if (aw_issue || (aw_pending && aw_drop)) begin
-        aw_ptr <= aw_ptr + 1'b1;
+      if (aw_step) begin
+        aw_ptr <= aw_ptr_step;
       end
       if (aw_issue && aw_read) begin
         rd_used <= rd_used + 1'b1;
@@ -607,6 +607,31 @@ module nv_host_cmpl
       if (build_free) begin
         build_valid <= aw_issue;
       end
+    end
+  end
+
+  // FLAGS AT THE WRITE WALKER
+  // The flags of the entry at aw_ptr are held in registers and loaded from the next entry as
+  // the walker moves, because indexing the flag arrays with aw_ptr lay on the path into
+  // rd_used. An entry written in the same cycle is taken from S2.
+  assign aw_ptr_step = aw_ptr + 1'b1;
+  assign aw_step     = aw_issue || (aw_pending && aw_drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_drop <= 1'b0;
+      aw_read <= 1'b0;
+    end else if (aw_step) begin
+      if (s2_valid && (tail == aw_ptr_step)) begin
+        aw_drop <= s2_drop;
+        aw_read <= s2_job.read_back && !s2_drop;
+      end else begin
+        aw_drop <= dropped[aw_ptr_step[TRK_AW-1:0]];
+        aw_read <= !no_read[aw_ptr_step[TRK_AW-1:0]];
+      end
+    end else if (s2_valid && (tail == aw_ptr)) begin
+      aw_drop <= s2_drop;
+      aw_read <= s2_job.read_back && !s2_drop;
     end
   end
 

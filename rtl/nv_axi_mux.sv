@@ -369,7 +369,9 @@ module nv_axi_mux
   default disable iff (!rst_n);
 
   property held(valid, ready, data);
-    valid && !ready |=> valid && $stable(data);
+    valid && !ready |=> valid && $stable(
+        data
+    );
   endproperty
 
   // Write bursts granted but not yet sent out in full on the W channel
@@ -383,49 +385,73 @@ module nv_axi_mux
   end
 
   // Response routing
-  a_r_id_known:
+  a_r_id_known :
   assert property (m_axi_rvalid |-> (m_axi_rid < GEN_ID_END) || (m_axi_rid == AXI_ID_WQE_FETCH) ||
     (m_axi_rid == AXI_ID_WRID_READ));
-  a_b_id_known:
+  a_b_id_known :
   assert property (m_axi_bvalid |-> (m_axi_bid == AXI_ID_PLACEMENT) ||
     (m_axi_bid == AXI_ID_CQE_WRITE));
-  a_r_one_dest: assert property ($onehot0(r_dest));
-  a_sources_take_r:
+  a_r_one_dest :
+  assert property ($onehot0(r_dest));
+  a_sources_take_r :
   assert property ((gen_r_valid |-> gen_r_ready) and (wq_r_valid |-> wq_r_ready) and
     (cpl_r_valid |-> cpl_r_ready));
-  a_sources_take_b: assert property ((pl_b_valid |-> pl_b_ready) and (cpl_b_valid |-> cpl_b_ready));
+  a_sources_take_b :
+  assert property ((pl_b_valid |-> pl_b_ready) and(cpl_b_valid |-> cpl_b_ready));
 
   // Write address ahead of write data
-  a_w_after_aw: assert property (m_axi_wvalid |-> aw_ahead > 0);
-  a_order_count: assert property (32'(order_count) <= ORDER_DEPTH);
+  a_w_after_aw :
+  assert property (m_axi_wvalid |-> aw_ahead > 0);
+  a_order_count :
+  assert property (32'(order_count) <= ORDER_DEPTH);
 
   // Master handshakes
-  a_ar_held:
-  assert property (held(m_axi_arvalid, m_axi_arready,
-    {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}));
-  a_aw_held:
-  assert property (held(m_axi_awvalid, m_axi_awready,
-    {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}));
-  a_w_held: assert property (held(m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
-  a_ar_aligned:
+  a_ar_held :
+  assert property (held(
+      m_axi_arvalid,
+      m_axi_arready,
+      {
+        m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst
+      }
+  ));
+  a_aw_held :
+  assert property (held(
+      m_axi_awvalid,
+      m_axi_awready,
+      {
+        m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
+      }
+  ));
+  a_w_held :
+  assert property (held(m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+  a_ar_aligned :
   assert property (m_axi_arvalid |-> (m_axi_araddr[BEAT_LOG-1:0] == '0) && (m_axi_arlen < 8'd32) &&
     ({1'b0, m_axi_araddr[11:BEAT_LOG]} + 6'(m_axi_arlen) < 6'd32));
-  a_aw_aligned:
+  a_aw_aligned :
   assert property (m_axi_awvalid |-> (m_axi_awaddr[BEAT_LOG-1:0] == '0) && (m_axi_awlen < 8'd32) &&
     ({1'b0, m_axi_awaddr[11:BEAT_LOG]} + 6'(m_axi_awlen) < 6'd32));
 
   // Source handshakes
-  a_gen_ar_held: assert property (held(gen_ar_valid, gen_ar_ready, gen_ar));
-  a_wq_ar_held: assert property (held(wq_ar_valid, wq_ar_ready, wq_ar));
-  a_cpl_ar_held: assert property (held(cpl_ar_valid, cpl_ar_ready, cpl_ar));
-  a_pl_aw_held: assert property (held(pl_aw_valid, pl_aw_ready, pl_aw));
-  a_cpl_aw_held: assert property (held(cpl_aw_valid, cpl_aw_ready, cpl_aw));
-  a_pl_w_held: assert property (held(pl_w_valid, pl_w_ready, pl_w));
-  a_cpl_w_held: assert property (held(cpl_w_valid, cpl_w_ready, cpl_w));
-  a_read_ids: assert property ((gen_ar_valid |-> gen_ar.id < GEN_ID_END) and
+  a_gen_ar_held :
+  assert property (held(gen_ar_valid, gen_ar_ready, gen_ar));
+  a_wq_ar_held :
+  assert property (held(wq_ar_valid, wq_ar_ready, wq_ar));
+  a_cpl_ar_held :
+  assert property (held(cpl_ar_valid, cpl_ar_ready, cpl_ar));
+  a_pl_aw_held :
+  assert property (held(pl_aw_valid, pl_aw_ready, pl_aw));
+  a_cpl_aw_held :
+  assert property (held(cpl_aw_valid, cpl_aw_ready, cpl_aw));
+  a_pl_w_held :
+  assert property (held(pl_w_valid, pl_w_ready, pl_w));
+  a_cpl_w_held :
+  assert property (held(cpl_w_valid, cpl_w_ready, cpl_w));
+  a_read_ids :
+  assert property ((gen_ar_valid |-> gen_ar.id < GEN_ID_END) and
     (wq_ar_valid |-> wq_ar.id == AXI_ID_WQE_FETCH) and
     (cpl_ar_valid |-> cpl_ar.id == AXI_ID_WRID_READ));
-  a_write_ids: assert property ((pl_aw_valid |-> pl_aw.id == AXI_ID_PLACEMENT) and
+  a_write_ids :
+  assert property ((pl_aw_valid |-> pl_aw.id == AXI_ID_PLACEMENT) and
     (cpl_aw_valid |-> cpl_aw.id == AXI_ID_CQE_WRITE));
 `endif
 

@@ -283,27 +283,41 @@ module nv_event_buffer
   default disable iff (!rst_n);
 
   property held(valid, ready, data);
-    valid && !ready |=> valid && $stable(data);
+    valid && !ready |=> valid && $stable(
+        data
+    );
   endproperty
 
   // Handshakes
-  a_ack_stable: assert property (held(ack_ev_valid, ack_ev_ready, ack_ev));
-  a_rx_stable: assert property (held(rx_ev_valid, rx_ev_ready, rx_ev));
-  a_tmr_stable: assert property (held(tmr_ev_valid, tmr_ev_ready, tmr_ev));
-  a_host_stable: assert property (held(host_ev_valid, host_ev_ready, host_ev));
-  a_one_source: assert property ($onehot0({take_ack, take_rx, take_tmr, take_host}));
-  a_enq_qpn_range: assert property (enq_valid |-> (32'(enq_event.qpn) < NUM_QP));
-  a_deq_qpn_range: assert property (deq_valid |-> (32'(deq_qpn) < NUM_QP));
-  a_cred_qpn_range: assert property (cred_req_valid |-> (32'(cred_req.qpn) < NUM_QP));
-  a_out_two_cycles: assert property (deq_valid |-> ##2 out_valid);
-  a_notice_next_cycle:
+  a_ack_stable :
+  assert property (held(ack_ev_valid, ack_ev_ready, ack_ev));
+  a_rx_stable :
+  assert property (held(rx_ev_valid, rx_ev_ready, rx_ev));
+  a_tmr_stable :
+  assert property (held(tmr_ev_valid, tmr_ev_ready, tmr_ev));
+  a_host_stable :
+  assert property (held(host_ev_valid, host_ev_ready, host_ev));
+  a_one_source :
+  assert property ($onehot0({take_ack, take_rx, take_tmr, take_host}));
+  a_enq_qpn_range :
+  assert property (enq_valid |-> (32'(enq_event.qpn) < NUM_QP));
+  a_deq_qpn_range :
+  assert property (deq_valid |-> (32'(deq_qpn) < NUM_QP));
+  a_cred_qpn_range :
+  assert property (cred_req_valid |-> (32'(cred_req.qpn) < NUM_QP));
+  a_out_two_cycles :
+  assert property (deq_valid |-> ##2 out_valid);
+  a_notice_next_cycle :
   assert property (enq_valid |=> notice_valid && (notice_qpn == $past(enq_event.qpn)));
 
   // Entry accounting
-  a_credit_held: assert property (enq_credited |-> 32'(credits_out) + 32'(grant_late) != 0);
-  a_spare: assert property (32'(spare) + 32'(credits_out) == 32'(free_count));
-  a_credited_not_starved: assert property (32'(free_count) >= 32'(credits_out) + 32'(grant_late));
-  a_entries_conserved:
+  a_credit_held :
+  assert property (enq_credited |-> 32'(credits_out) + 32'(grant_late) != 0);
+  a_spare :
+  assert property (32'(spare) + 32'(credits_out) == 32'(free_count));
+  a_credited_not_starved :
+  assert property (32'(free_count) >= 32'(credits_out) + 32'(grant_late));
+  a_entries_conserved :
   assert property (32'(free_count) + u_lists.listed_count + 32'(u_lists.e1_valid) +
     32'(u_lists.d2_valid) == ENTRIES);
 
@@ -325,9 +339,12 @@ module nv_event_buffer
     end
   end
 
-  a_alloc_free_entry: assert property (enq_valid |-> !in_use[alloc_entry]);
-  a_free_held_entry: assert property (free_valid |-> in_use[free_entry]);
-  a_alloc_not_freed_now: assert property (enq_valid && free_valid |-> alloc_entry != free_entry);
+  a_alloc_free_entry :
+  assert property (enq_valid |-> !in_use[alloc_entry]);
+  a_free_held_entry :
+  assert property (free_valid |-> in_use[free_entry]);
+  a_alloc_not_freed_now :
+  assert property (enq_valid && free_valid |-> alloc_entry != free_entry);
 `endif
 
 endmodule

@@ -100,9 +100,8 @@ module nv_event_buffer_credit #(
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_rsp_two_cycles: assert property (req_valid |-> ##2 rsp_valid);
+  default disable iff (!rst_n); a_rsp_two_cycles :
+  assert property (req_valid |-> ##2 rsp_valid);
 `endif
 
 endmodule

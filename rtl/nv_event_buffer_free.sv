@@ -123,11 +123,16 @@ module nv_event_buffer_free #(
 
   assign stock = ENTRIES - 32'(fresh_next) + 32'(ram_count) + 32'(ahead_count) + 32'(read_pending);
 
-  a_take_valid: assert property (alloc_take |-> alloc_valid);
-  a_prefetch_takes: assert property (ahead_push |-> ahead_in_ready);
-  a_ram_no_overflow: assert property (ram_we |-> (32'(ram_count) < ENTRIES));
-  a_count_matches_stock: assert property (32'(free_count) == stock);
-  a_count_range: assert property (32'(free_count) <= ENTRIES);
+  a_take_valid :
+  assert property (alloc_take |-> alloc_valid);
+  a_prefetch_takes :
+  assert property (ahead_push |-> ahead_in_ready);
+  a_ram_no_overflow :
+  assert property (ram_we |-> (32'(ram_count) < ENTRIES));
+  a_count_matches_stock :
+  assert property (32'(free_count) == stock);
+  a_count_range :
+  assert property (32'(free_count) <= ENTRIES);
 `endif
 
 endmodule

@@ -429,13 +429,18 @@ module nv_event_buffer_lists
     end
   end
 
-  a_no_work_in_sweep:
+  a_no_work_in_sweep :
   assert property (sweep_valid |-> !enq_valid && !deq_valid && !e1_valid && !d1_valid);
-  a_deq_not_empty: assert property (d1_valid |-> (queued != '0) && (32'(queued) <= ENTRIES));
-  a_enq_entry_unlisted: assert property (e1_valid |-> !listed[e1_entry]);
-  a_deq_entry_owned: assert property (d1_valid |-> listed[d1_entry] && (owner[d1_entry] == d1_idx));
-  a_out_qpn: assert property (out_valid |-> (qp_index_t'(out_ev.ev.qpn) == d2_idx));
-  a_link_not_read: assert property (next_we && d1_valid |-> next_waddr != d1_entry);
+  a_deq_not_empty :
+  assert property (d1_valid |-> (queued != '0) && (32'(queued) <= ENTRIES));
+  a_enq_entry_unlisted :
+  assert property (e1_valid |-> !listed[e1_entry]);
+  a_deq_entry_owned :
+  assert property (d1_valid |-> listed[d1_entry] && (owner[d1_entry] == d1_idx));
+  a_out_qpn :
+  assert property (out_valid |-> (qp_index_t'(out_ev.ev.qpn) == d2_idx));
+  a_link_not_read :
+  assert property (next_we && d1_valid |-> next_waddr != d1_entry);
 `endif
 
 endmodule

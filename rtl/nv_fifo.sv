@@ -1,22 +1,22 @@
 // Show-ahead FIFO in flip-flops
 module nv_fifo #(
-  parameter type T = logic [7:0],
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned CW = $clog2(DEPTH + 1)
+    parameter type T = logic [7:0],
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CW = $clog2(DEPTH + 1)
 ) (
-  input  logic          clk,
-  input  logic          rst_n,
-  input  logic          in_valid,
-  output logic          in_ready,
-  input  T              in_data,
-  output logic          out_valid,
-  input  logic          out_ready,
-  output T              out_data,
-  output logic [CW-1:0] count
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          in_valid,
+    output logic          in_ready,
+    input  T              in_data,
+    output logic          out_valid,
+    input  logic          out_ready,
+    output T              out_data,
+    output logic [CW-1:0] count
 );
 
-  T              mem [DEPTH];
+  T              mem    [DEPTH];
   logic [AW-1:0] wr_ptr;
   logic [AW-1:0] rd_ptr;
   logic          push;
@@ -53,9 +53,13 @@ module nv_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_count_range: assert property (@(posedge clk) disable iff (!rst_n) count <= CW'(DEPTH));
-  a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= CW'(DEPTH));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 `endif
 
 endmodule

@@ -36,7 +36,7 @@ module nv_host_cmpl
     output logic err_valid,
     input  logic err_ready,
     output qpn_t err_qpn,
-    output logic err_send,  // the entry is a send, written with DMA_ERROR by its rewrite
+    output logic err_send,    // the entry is a send, written with DMA_ERROR by its rewrite
 
     // AXI
     output logic cpl_ar_valid,
@@ -203,13 +203,13 @@ module nv_host_cmpl
   logic                   rw_phase;
 
   // S0: ADMIT AND READ CQ STATE
-  logic            s0_cmd;
-  logic            s0_rewrite;
-  logic            s0_job;
-  logic            s0_valid;
-  cqn_t            s0_cqn;
-  logic [TRK_PW:0] inflight;  // admitted jobs not yet done
-  logic            trk_free;
+  logic                   s0_cmd;
+  logic                   s0_rewrite;
+  logic                   s0_job;
+  logic                   s0_valid;
+  cqn_t                   s0_cqn;
+  logic [       TRK_PW:0] inflight;  // admitted jobs not yet done
+  logic                   trk_free;
 
   assign trk_free   = (32'(inflight) < TRK_DEPTH);
   assign job_ready  = init_done && !cmd_valid && trk_free && !rw_valid && !rw_due;
@@ -396,14 +396,14 @@ module nv_host_cmpl
   end
 
   always_comb begin
-    s2_cqe.slot_addr      = s2_base | SLOT_ADDR_W'(s2_slot);  // base aligned to the ring
-    s2_cqe.phase          = s2_phase;
-    s2_cqe.qpn            = s2_job.qpn;
-    s2_cqe.idx            = s2_job.idx;
-    s2_cqe.is_recv        = s2_job.is_recv;
-    s2_cqe.status         = s2_job.status;
-    s2_cqe.bytes          = s2_job.bytes;
-    s2_cqe.wr_id          = s2_job.wr_id;
+    s2_cqe.slot_addr = s2_base | SLOT_ADDR_W'(s2_slot);  // base aligned to the ring
+    s2_cqe.phase     = s2_phase;
+    s2_cqe.qpn       = s2_job.qpn;
+    s2_cqe.idx       = s2_job.idx;
+    s2_cqe.is_recv   = s2_job.is_recv;
+    s2_cqe.status    = s2_job.status;
+    s2_cqe.bytes     = s2_job.bytes;
+    s2_cqe.wr_id     = s2_job.wr_id;
   end
 
   assign cnt_overrun = s2_valid && s2_drop;
@@ -412,19 +412,19 @@ module nv_host_cmpl
   // Every job holds one entry from S2 until its done. Dropped entries are
   // skipped by the read and write walkers, and entries with wr_id on chip by
   // the read walker.
-  logic                      dropped    [TRK_DEPTH];
-  logic                      no_read    [TRK_DEPTH];  // dropped, or wr_id already known
-  logic     [WQE_ADDR_W-1:0] line_rdata;
-  trk_cqe_t                  cqe_rdata;
-  trk_job_t                  job_wdata;
-  trk_job_t                  job_rdata;
-  trk_ptr_t                  ar_ptr;
-  trk_ptr_t                  aw_ptr;
-  trk_ptr_t                  head;
-  logic                      ar_issue;
-  logic                      aw_issue;
-  logic                      aw_read;  // the entry at aw_ptr takes a read result
-  logic                      done_issue;
+  logic dropped[TRK_DEPTH];
+  logic no_read[TRK_DEPTH];  // dropped, or wr_id already known
+  logic [WQE_ADDR_W-1:0] line_rdata;
+  trk_cqe_t cqe_rdata;
+  trk_job_t job_wdata;
+  trk_job_t job_rdata;
+  trk_ptr_t ar_ptr;
+  trk_ptr_t aw_ptr;
+  trk_ptr_t head;
+  logic ar_issue;
+  logic aw_issue;
+  logic aw_read;  // the entry at aw_ptr takes a read result
+  logic done_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -572,20 +572,20 @@ module nv_host_cmpl
   );
 
   // ENTRY BUILD
-  logic              aw_pending;
-  logic              aw_drop;
-  logic              aw_step;  // the write walker moves on
-  trk_ptr_t          aw_ptr_step;
-  logic              result_ready;
-  logic              build_valid;
-  logic              build_read;
-  logic [TRK_AW-1:0] build_ptr;
-  logic              build_free;
-  logic              build_load;
-  logic              build_err;
-  cqe_t              build_cqe;
-  logic [LINE_W-1:0] build_line;
-  logic [LANE_W-1:0] build_lane;
+  logic                  aw_pending;
+  logic                  aw_drop;
+  logic                  aw_step;  // the write walker moves on
+  trk_ptr_t              aw_ptr_step;
+  logic                  result_ready;
+  logic                  build_valid;
+  logic                  build_read;
+  logic     [TRK_AW-1:0] build_ptr;
+  logic                  build_free;
+  logic                  build_load;
+  logic                  build_err;
+  cqe_t                  build_cqe;
+  logic     [LINE_W-1:0] build_line;
+  logic     [LANE_W-1:0] build_lane;
 
   assign aw_pending   = (aw_ptr != tail);
   assign result_ready = (rd_returned != rd_used);
@@ -671,26 +671,26 @@ module nv_host_cmpl
   // same line. The beat is offered once that fails, with one strobe group an entry, or after
   // GATHER_WAIT cycles without a next entry. Payload and completion writes share one write
   // channel, so at small messages a beat of one entry costs as much as a packet.
-  logic              out_valid;
-  logic              out_open;  // still taking entries
-  logic              aw_out_valid;
-  logic              w_out_valid;
+  logic out_valid;
+  logic out_open;  // still taking entries
+  logic aw_out_valid;
+  logic w_out_valid;
   logic [LINE_W-1:0] out_line;
   logic [LANE_W-1:0] out_lane;  // lane of the newest entry
   logic [CQE_LANES-1:0] out_lanes;
-  cqe_t              out_cqe [CQE_LANES];
+  cqe_t out_cqe[CQE_LANES];
   logic [TRK_AW-1:0] out_ptr;  // tracker entry of the newest entry
-  logic              out_merge;
-  logic              out_offer;
-  logic              out_full;  // newest entry in the last lane
+  logic out_merge;
+  logic out_offer;
+  logic out_full;  // newest entry in the last lane
   logic [$clog2(GATHER_WAIT+1)-1:0] out_wait;
-  logic              out_done;
-  logic              wr_last    [TRK_DEPTH];  // by job: last entry of its write
-  logic              rd_err     [TRK_DEPTH];  // by job: the entry carries DMA_ERROR
+  logic out_done;
+  logic wr_last[TRK_DEPTH];  // by job: last entry of its write
+  logic rd_err[TRK_DEPTH];  // by job: the entry carries DMA_ERROR
 
   assign out_merge  = out_open && build_valid && (build_line == out_line) && !out_full &&
                       (build_lane == out_lane + 1'b1);
-  assign out_full   = (32'(out_lane) == CQE_LANES - 1);
+  assign out_full = (32'(out_lane) == CQE_LANES - 1);
   assign out_offer  = out_open && !out_merge &&
                       (build_valid || out_full || (32'(out_wait) == GATHER_WAIT));
   assign out_done   = out_valid && !out_open && (!aw_out_valid || cpl_aw_ready) &&
@@ -733,12 +733,12 @@ module nv_host_cmpl
 
   always_ff @(posedge clk) begin
     if (build_load) begin
-      out_line                <= build_line;
-      out_lane                <= build_lane;
-      out_ptr                 <= build_ptr;
-      out_cqe[build_lane]     <= build_cqe;
-      wr_last[build_ptr]      <= 1'b0;
-      rd_err[build_ptr]       <= build_err;
+      out_line            <= build_line;
+      out_lane            <= build_lane;
+      out_ptr             <= build_ptr;
+      out_cqe[build_lane] <= build_cqe;
+      wr_last[build_ptr]  <= 1'b0;
+      rd_err[build_ptr]   <= build_err;
       if (out_merge) begin
         out_lanes[build_lane] <= 1'b1;
       end else begin
@@ -820,7 +820,7 @@ module nv_host_cmpl
   logic done_repeat;  // the QP already failed earlier in this write
   logic extra_err;
   logic seen_valid[CQE_LANES-1];
-  qpn_t seen_qpn  [CQE_LANES-1];
+  qpn_t seen_qpn[CQE_LANES-1];
 
   assign done_pending = (head != tail);
   assign done_drop    = dropped[head[TRK_AW-1:0]];
@@ -908,20 +908,20 @@ module nv_host_cmpl
 
   always_ff @(posedge clk) begin
     if (done_retire && rw_due) begin
-      rw_job        <= job_rdata.job;
+      rw_job <= job_rdata.job;
       rw_job.status <= (job_rdata.job.read_back || done_repeat) ? job_rdata.job.status :
                        ST_DMA_ERROR;
-      rw_slot       <= job_rdata.slot_addr;
-      rw_phase      <= job_rdata.phase;
+      rw_slot <= job_rdata.slot_addr;
+      rw_phase <= job_rdata.phase;
     end
   end
 
   // A failed send entry outside a drain is written with DMA_ERROR by its rewrite.
-  assign done_valid    = done_retire && !rw_due;
-  assign done          = job_rdata.job;
-  assign err_valid     = done_err && !done_wait;
-  assign err_qpn       = job_rdata.job.qpn;
-  assign err_send      = !job_rdata.job.is_recv && !job_rdata.job.read_back && !done_repeat;
+  assign done_valid = done_retire && !rw_due;
+  assign done = job_rdata.job;
+  assign err_valid = done_err && !done_wait;
+  assign err_qpn = job_rdata.job.qpn;
+  assign err_send = !job_rdata.job.is_recv && !job_rdata.job.read_back && !done_repeat;
   assign cnt_axi_error = (done_retire && (done_q_read_err || (done_q_write_err && done_q_last))) ||
                          extra_err;
 

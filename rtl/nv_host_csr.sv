@@ -193,8 +193,8 @@ module nv_host_csr
     setup.recv_cq  = rw_reg[rw(NV_REG_QP_CQ)][NV_QP_CQ_RECV_CQ_LSB+:CQN_W];
   end
 
-  logic [RING_LOG_W-1:0] cq_log;
-  addr_t                 cq_base;
+  logic  [RING_LOG_W-1:0] cq_log;
+  addr_t                  cq_base;
 
   assign cq_stat_cqn = rw_reg[rw(NV_REG_CQ_STAT_SEL)][CQN_W-1:0];
   assign cq_log      = rw_reg[rw(NV_REG_CQ_LOG)][RING_LOG_W-1:0];
@@ -217,9 +217,12 @@ module nv_host_csr
       setup_ok <= (setup.sq_log != '0) && (setup.rq_log != '0) &&
                   (32'(setup.mtu_log) >= MTU_LOG_MIN) && (32'(setup.mtu_log) <= MTU_LOG_MAX) &&
                   (32'(setup.send_cq) < CFG.num_cq) && (32'(setup.recv_cq) < CFG.num_cq) &&
-                  aligned(setup.sq_base, 32'(setup.sq_log) + WQE_LOG) &&
-                  aligned(setup.rq_base, 32'(setup.rq_log) + WQE_LOG);
-      cq_ok    <= (cq_log != '0) && aligned(cq_base, 32'(cq_log) + CQE_LOG);
+                  aligned(
+          setup.sq_base, 32'(setup.sq_log) + WQE_LOG
+      ) && aligned(
+          setup.rq_base, 32'(setup.rq_log) + WQE_LOG
+      );
+      cq_ok <= (cq_log != '0) && aligned(cq_base, 32'(cq_log) + CQE_LOG);
     end
   end
 
@@ -537,15 +540,21 @@ module nv_host_csr
   default disable iff (!rst_n);
 
   property held(valid, ready, data);
-    valid && !ready |=> valid && $stable(data);
+    valid && !ready |=> valid && $stable(
+        data
+    );
   endproperty
 
-  a_bvalid_held: assert property (held(s_axil_bvalid, s_axil_bready, s_axil_bresp));
-  a_rvalid_held:
+  a_bvalid_held :
+  assert property (held(s_axil_bvalid, s_axil_bready, s_axil_bresp));
+  a_rvalid_held :
   assert property (held(s_axil_rvalid, s_axil_rready, {s_axil_rdata, s_axil_rresp}));
-  a_rsp_expected: assert property (rsp_valid |-> state == S_RSP);
-  a_one_access: assert property (!(s_axil_bvalid && s_axil_rvalid));
-  a_setup_stable: assert property ((state == S_CMD) || (state == S_RSP) |-> $stable(setup));
+  a_rsp_expected :
+  assert property (rsp_valid |-> state == S_RSP);
+  a_one_access :
+  assert property (!(s_axil_bvalid && s_axil_rvalid));
+  a_setup_stable :
+  assert property ((state == S_CMD) || (state == S_RSP) |-> $stable(setup));
 `endif
 
 endmodule

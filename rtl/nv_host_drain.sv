@@ -146,11 +146,12 @@ module nv_host_drain
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_queue_room: assert property (push_valid |-> q_in_ready);
-  a_mark_for_active: assert property (flush_mark_valid |-> busy && (flush_mark_qpn == op_qpn));
-  a_jobs_done_expected: assert property (jobs_done |-> (state == S_RQ_JOBS) || (state == S_JOBS));
+  default disable iff (!rst_n); a_queue_room :
+  assert property (push_valid |-> q_in_ready);
+  a_mark_for_active :
+  assert property (flush_mark_valid |-> busy && (flush_mark_qpn == op_qpn));
+  a_jobs_done_expected :
+  assert property (jobs_done |-> (state == S_RQ_JOBS) || (state == S_JOBS));
 `endif
 
 endmodule

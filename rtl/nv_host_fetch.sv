@@ -53,7 +53,7 @@ module nv_host_fetch
     // wr_id store of the completion writer
     output qpn_t       wrid_probe_qpn,
     output logic       wrid_probe_rq,
-    input  logic       wrid_hold,       // a completion of this queue still needs the old slot
+    input  logic       wrid_hold,        // a completion of this queue still needs the old slot
     output logic       wrid_fill_valid,
     output wrid_fill_t wrid_fill,
 

@@ -337,13 +337,13 @@ module nv_host_if
   // WORK-ENTRY FETCH
   logic wq_ar_valid;
   logic wq_ar_ready;
-  a_t   wq_ar;
+  a_t wq_ar;
   logic wq_r_valid;
   logic wq_r_ready;
-  r_t   wq_r;
+  r_t wq_r;
   logic fetch_ev_valid;
   logic fetch_ev_ready;
-  ev_t  fetch_ev;
+  ev_t fetch_ev;
   logic fetch_cnt_axi_error;
   qpn_t wrid_probe_qpn;
   logic wrid_probe_rq;
@@ -359,41 +359,41 @@ module nv_host_if
       .sq_fill_t(sq_fill_t),
       .rq_fill_t(rq_fill_t)
   ) u_fetch (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .credit       (fetch_credit),
-      .admit        (fetch_admit),
-      .burst_valid  (burst_valid),
-      .burst        (burst),
-      .burst_refund (burst_refund),
-      .ar_valid     (wq_ar_valid),
-      .ar_ready     (wq_ar_ready),
-      .ar           (wq_ar),
-      .r_valid      (wq_r_valid),
-      .r_ready      (wq_r_ready),
-      .r            (wq_r),
-      .rd_valid     (fetch_rd_valid),
-      .rd_qpn       (fetch_rd_qpn),
-      .rd_ready     (fetch_rd_ready),
-      .err_valid    (fetch_err_valid),
-      .err_ready    (fetch_err_ready),
-      .err_qpn      (fetch_err_qpn),
-      .err_done     (fetch_err_done),
-      .sq_fill_valid(sq_fill_valid),
-      .sq_fill      (sq_fill),
-      .rq_fill_valid(rq_fill_valid),
-      .rq_fill      (rq_fill),
-      .ev_valid     (fetch_ev_valid),
-      .ev_ready     (fetch_ev_ready),
-      .ev           (fetch_ev),
-      .wrid_probe_qpn(wrid_probe_qpn),
-      .wrid_probe_rq(wrid_probe_rq),
-      .wrid_hold    (wrid_hold),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .credit         (fetch_credit),
+      .admit          (fetch_admit),
+      .burst_valid    (burst_valid),
+      .burst          (burst),
+      .burst_refund   (burst_refund),
+      .ar_valid       (wq_ar_valid),
+      .ar_ready       (wq_ar_ready),
+      .ar             (wq_ar),
+      .r_valid        (wq_r_valid),
+      .r_ready        (wq_r_ready),
+      .r              (wq_r),
+      .rd_valid       (fetch_rd_valid),
+      .rd_qpn         (fetch_rd_qpn),
+      .rd_ready       (fetch_rd_ready),
+      .err_valid      (fetch_err_valid),
+      .err_ready      (fetch_err_ready),
+      .err_qpn        (fetch_err_qpn),
+      .err_done       (fetch_err_done),
+      .sq_fill_valid  (sq_fill_valid),
+      .sq_fill        (sq_fill),
+      .rq_fill_valid  (rq_fill_valid),
+      .rq_fill        (rq_fill),
+      .ev_valid       (fetch_ev_valid),
+      .ev_ready       (fetch_ev_ready),
+      .ev             (fetch_ev),
+      .wrid_probe_qpn (wrid_probe_qpn),
+      .wrid_probe_rq  (wrid_probe_rq),
+      .wrid_hold      (wrid_hold),
       .wrid_fill_valid(wrid_fill_valid),
-      .wrid_fill    (wrid_fill),
-      .fence_req    (fence_req),
-      .fence_done   (fetch_fence_done),
-      .cnt_axi_error(fetch_cnt_axi_error)
+      .wrid_fill      (wrid_fill),
+      .fence_req      (fence_req),
+      .fence_done     (fetch_fence_done),
+      .cnt_axi_error  (fetch_cnt_axi_error)
   );
 
   // EVENT MERGE

@@ -238,7 +238,7 @@ module nv_host_jobs
 
   always_comb begin
     hold_next = range_valid && (range.qpn == wrid_probe_qpn) &&
-                (range_rq(range.kind) == wrid_probe_rq);
+        (range_rq(range.kind) == wrid_probe_rq);
     hold_next = hold_next || (cr_valid && (cr.qpn == wrid_probe_qpn) && (is_recv == wrid_probe_rq));
     for (int i = 0; i < RANGE_DEPTH; i++) begin
       hold_next = hold_next || (tag_valid[i] && (tag_qpn[i] == wrid_probe_qpn) &&

@@ -110,9 +110,9 @@ module nv_host_qp
     cqn_t         send_cq;
     cqn_t         recv_cq;
     nv_qp_state_e state;
-    nv_status_e   cause;    // drain cause, OK for qp_reset
-    logic         sq_noted; // a send completion already carries the error
-    logic         listed;   // on the work list or being fetched
+    nv_status_e   cause;     // drain cause, OK for qp_reset
+    logic         sq_noted;  // a send completion already carries the error
+    logic         listed;    // on the work list or being fetched
     logic         rq_turn;
     idx_t         sq_pi;
     idx_t         sq_fi;
@@ -333,10 +333,10 @@ module nv_host_qp
 
   // READY FLAGS
   // The parser sees a QP only once its context is open, the fetch path while it is ready.
-  logic              qps_in_range;
-  logic              fetch_in_range;
-  logic              qps_rdata;
-  logic              fetch_rdata;
+  logic qps_in_range;
+  logic fetch_in_range;
+  logic qps_rdata;
+  logic fetch_rdata;
 
   nv_ram_1r1w #(
       .DEPTH(CFG.num_qp),
@@ -434,8 +434,8 @@ module nv_host_qp
   logic rq_room;
   logic relist;
 
-  assign sq_db_ok  = db_ok(cur.sq_log, s1_op.idx, cur.sq_pi, cur.sq_ci);
-  assign rq_db_ok  = db_ok(cur.rq_log, s1_op.idx, cur.rq_pi, cur.rq_ci);
+  assign sq_db_ok = db_ok(cur.sq_log, s1_op.idx, cur.sq_pi, cur.sq_ci);
+  assign rq_db_ok = db_ok(cur.rq_log, s1_op.idx, cur.rq_pi, cur.rq_ci);
   assign sq_posted = ((s1_op.kind == OP_SQ_DB) && sq_db_ok) ? (s1_op.idx != cur.sq_fi) :
                      (cur.sq_pi != cur.sq_fi);
   assign rq_posted = ((s1_op.kind == OP_RQ_DB) && rq_db_ok) ? (s1_op.idx != cur.rq_fi) :
@@ -688,25 +688,25 @@ module nv_host_qp
       cnt_db_ignored   <= 1'b0;
       cnt_cmd_refused  <= 1'b0;
     end else begin
-      s1_valid         <= s0_valid;
-      s1_hit2          <= s0_valid && s1_valid && (s1_op.qpn == s0_op.qpn);
-      s1_hit3          <= s0_valid && s2_valid && (s2_qpn == s0_op.qpn);
-      s2_valid         <= s1_valid;
-      s2_we            <= s1_valid && action.we;
-      s2_flag_we       <= s1_valid && action.flag_we;
-      rsp_valid        <= s1_valid && action.rsp;
-      range_valid      <= s1_valid && action.range;
-      burst_valid      <= s1_valid && action.burst;
-      burst_refund     <= s1_valid && action.refund;
-      ev_valid         <= s1_valid && action.ev;
-      tmpl_wr_valid    <= s1_valid && action.tmpl;
-      rcv_init_valid   <= s1_valid && action.rcv;
+      s1_valid <= s0_valid;
+      s1_hit2 <= s0_valid && s1_valid && (s1_op.qpn == s0_op.qpn);
+      s1_hit3 <= s0_valid && s2_valid && (s2_qpn == s0_op.qpn);
+      s2_valid <= s1_valid;
+      s2_we <= s1_valid && action.we;
+      s2_flag_we <= s1_valid && action.flag_we;
+      rsp_valid <= s1_valid && action.rsp;
+      range_valid <= s1_valid && action.range;
+      burst_valid <= s1_valid && action.burst;
+      burst_refund <= s1_valid && action.refund;
+      ev_valid <= s1_valid && action.ev;
+      tmpl_wr_valid <= s1_valid && action.tmpl;
+      rcv_init_valid <= s1_valid && action.rcv;
       drain_push_valid <= s1_valid && action.drain;
-      work_push        <= s1_valid && action.work;
+      work_push <= s1_valid && action.work;
       fetch_err_done   <= s1_valid && (s1_op.qpn == fetch_err_qpn) &&
                           ((s1_op.kind == OP_ERROR) || (s1_op.kind == OP_SEND_ERROR));
-      cnt_db_ignored   <= s1_valid && action.db_ignored;
-      cnt_cmd_refused  <= s1_valid && action.refused;
+      cnt_db_ignored <= s1_valid && action.db_ignored;
+      cnt_cmd_refused <= s1_valid && action.refused;
     end
   end
 
@@ -743,25 +743,30 @@ module nv_host_qp
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_no_op_in_sweep: assert property (sweeping |-> !s0_valid);
+  default disable iff (!rst_n); a_no_op_in_sweep :
+  assert property (sweeping |-> !s0_valid);
   // Only fetched send entries complete, and receive completions come in RQ order
-  a_send_done_fetched:
-  assert property (s1_valid && (s1_op.kind == OP_SEND_DONE) && live_state(cur.state) |->
-    (idx_t'(s1_op.idx - cur.sq_ci) <= idx_t'(cur.sq_fi - cur.sq_ci)));
-  a_recv_in_order:
-  assert property (s1_valid && (s1_op.kind == OP_RECV_DONE) && live_state(cur.state) |->
-    (s1_op.idx == cur.rq_ci) && (cur.rq_ci != cur.rq_fi));
-  a_recv_live:
+  a_send_done_fetched :
+  assert property (s1_valid && (s1_op.kind == OP_SEND_DONE) && live_state(
+      cur.state
+  ) |-> (idx_t'(s1_op.idx - cur.sq_ci) <= idx_t'(cur.sq_fi - cur.sq_ci)));
+  a_recv_in_order :
+  assert property (s1_valid && (s1_op.kind == OP_RECV_DONE) && live_state(
+      cur.state
+  ) |-> (s1_op.idx == cur.rq_ci) && (cur.rq_ci != cur.rq_fi));
+  a_recv_live :
   assert property (s1_valid && ((s1_op.kind == OP_RECV_DONE) || (s1_op.kind == OP_SEND_DONE)) |->
-    live_state(cur.state));
-  a_fetch_listed: assert property (s1_valid && (s1_op.kind == OP_FETCH) |-> cur.listed);
-  a_slots_bound:
-  assert property (s1_valid && live_state(cur.state) |->
-    (idx_t'(cur.sq_fi - cur.sq_ci) <= IDX_W'(SLOTS)) &&
-    (idx_t'(cur.rq_fi - cur.rq_ci) <= IDX_W'(SLOTS)));
-  a_drain_ops_draining:
+    live_state(
+      cur.state
+  ));
+  a_fetch_listed :
+  assert property (s1_valid && (s1_op.kind == OP_FETCH) |-> cur.listed);
+  a_slots_bound :
+  assert property (s1_valid && live_state(
+      cur.state
+  ) |-> (idx_t'(cur.sq_fi - cur.sq_ci) <= IDX_W'(SLOTS)) &&
+      (idx_t'(cur.rq_fi - cur.rq_ci) <= IDX_W'(SLOTS)));
+  a_drain_ops_draining :
   assert property (s1_valid && ((s1_op.kind == OP_DRAIN_START) || (s1_op.kind == OP_DRAIN_SQ) ||
     (s1_op.kind == OP_DRAIN_RQ) || (s1_op.kind == OP_DRAIN_END)) |-> cur.state == QPS_DRAINING);
 `endif

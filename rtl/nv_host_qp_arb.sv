@@ -124,7 +124,7 @@ module nv_host_qp_arb
   assign e_cmd = sweep_done && cmd_valid && ((cmd.kind == HC_OPEN) ? ev_ok : 1'b1);
   assign e_cq    = sweep_done && cq_req_valid && !cq_is_mark &&
                    ((cq_req.kind == CR_SEND_DONE) ? range_ok : 1'b1);
-  assign e_rcq   = sweep_done && rcq_req_valid && range_ok;
+  assign e_rcq = sweep_done && rcq_req_valid && range_ok;
   assign e_fetch = sweep_done && work_valid && fetch_credit;
 
   always_comb begin
@@ -242,17 +242,26 @@ module nv_host_qp_arb
   default disable iff (!rst_n);
 
   property held(valid, ready, data);
-    valid && !ready |=> valid && $stable(data);
+    valid && !ready |=> valid && $stable(
+        data
+    );
   endproperty
 
-  a_one_grant: assert property ($onehot0({g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}));
-  a_pulse_taken: assert property (gen_held |-> g_err);
-  a_cmpl_err_stable: assert property (held(cmpl_err_valid, cmpl_err_ready, cmpl_err_qpn));
-  a_work_room: assert property (work_push |-> work_in_ready);
-  a_cmd_stable: assert property (held(cmd_valid, cmd_ready, cmd));
-  a_cq_stable: assert property (held(cq_req_valid, cq_req_ready, cq_req));
-  a_rcq_stable: assert property (held(rcq_req_valid, rcq_req_ready, rcq_req));
-  a_fatal_has_cause:
+  a_one_grant :
+  assert property ($onehot0({g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}));
+  a_pulse_taken :
+  assert property (gen_held |-> g_err);
+  a_cmpl_err_stable :
+  assert property (held(cmpl_err_valid, cmpl_err_ready, cmpl_err_qpn));
+  a_work_room :
+  assert property (work_push |-> work_in_ready);
+  a_cmd_stable :
+  assert property (held(cmd_valid, cmd_ready, cmd));
+  a_cq_stable :
+  assert property (held(cq_req_valid, cq_req_ready, cq_req));
+  a_rcq_stable :
+  assert property (held(rcq_req_valid, rcq_req_ready, rcq_req));
+  a_fatal_has_cause :
   assert property (cq_req_valid && (cq_req.kind == CR_FATAL) |-> cq_req.status != ST_OK);
 `endif
 

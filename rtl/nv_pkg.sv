@@ -3,43 +3,43 @@ package nv_pkg;
 
   // CONFIGURATION
   typedef struct packed {
-    int unsigned num_qp;         // queue pairs, power of two, at most 4096
-    int unsigned num_cq;         // completion rings, power of two, at most 256
-    int unsigned ev_entries;     // shared event entries, power of two
-    int unsigned ev_reserved;    // entries only timer and host events may take
-    int unsigned ev_cap_default; // per-QP cap after reset
-    int unsigned wqe_slots;      // SQ and RQ cache slots per QP
-    int unsigned window;         // packets in flight and receive window
-    int unsigned max_reads;      // new-data payload reads in flight
-    int unsigned retx_slots;     // staging slots kept for retransmits
-    int unsigned rx_fifo_beats;  // receive frame FIFO depth
+    int unsigned num_qp;          // queue pairs, power of two, at most 4096
+    int unsigned num_cq;          // completion rings, power of two, at most 256
+    int unsigned ev_entries;      // shared event entries, power of two
+    int unsigned ev_reserved;     // entries only timer and host events may take
+    int unsigned ev_cap_default;  // per-QP cap after reset
+    int unsigned wqe_slots;       // SQ and RQ cache slots per QP
+    int unsigned window;          // packets in flight and receive window
+    int unsigned max_reads;       // new-data payload reads in flight
+    int unsigned retx_slots;      // staging slots kept for retransmits
+    int unsigned rx_fifo_beats;   // receive frame FIFO depth
   } nv_cfg_t;
 
   localparam nv_cfg_t NV_CFG_DEFAULT = '{
-    num_qp: 4096,
-    num_cq: 256,
-    ev_entries: 16384,
-    ev_reserved: 64,
-    ev_cap_default: 1024,
-    wqe_slots: 16,
-    window: 256,
-    max_reads: 32,
-    retx_slots: 2,
-    rx_fifo_beats: 128
+      num_qp: 4096,
+      num_cq: 256,
+      ev_entries: 16384,
+      ev_reserved: 64,
+      ev_cap_default: 1024,
+      wqe_slots: 16,
+      window: 256,
+      max_reads: 32,
+      retx_slots: 2,
+      rx_fifo_beats: 128
   };
 
   // Layout size: same logic, smaller tables
   localparam nv_cfg_t NV_CFG_LAYOUT = '{
-    num_qp: 256,
-    num_cq: 16,
-    ev_entries: 1024,
-    ev_reserved: 64,
-    ev_cap_default: 256,
-    wqe_slots: 16,
-    window: 256,
-    max_reads: 32,
-    retx_slots: 2,
-    rx_fifo_beats: 128
+      num_qp: 256,
+      num_cq: 16,
+      ev_entries: 1024,
+      ev_reserved: 64,
+      ev_cap_default: 256,
+      wqe_slots: 16,
+      window: 256,
+      max_reads: 32,
+      retx_slots: 2,
+      rx_fifo_beats: 128
   };
 
   // FIXED WIDTHS
@@ -130,18 +130,18 @@ package nv_pkg;
   } nv_rx_outcome_e;
 
   typedef enum logic [1:0] {
-    QPC_OPEN = 2'd0,
+    QPC_OPEN  = 2'd0,
     QPC_FLUSH = 2'd1
   } nv_qp_cmd_e;
 
   typedef struct packed {
-    logic [10:0] spare;
-    logic [8:0] psn_low;  // bits 8:0 of the packet's PSN
+    logic [10:0]    spare;
+    logic [8:0]     psn_low;   // bits 8:0 of the packet's PSN
     nv_rx_outcome_e outcome;
-    logic ack_now;       // placement asks for an ACK without coalescing
-    msn_t conf_msn;      // messages past their completion point
-    psn_t rcv_nxt;
-    sack_t sack;         // bit i: rcv_nxt + 1 + i received
+    logic           ack_now;   // placement asks for an ACK without coalescing
+    msn_t           conf_msn;  // messages past their completion point
+    psn_t           rcv_nxt;
+    sack_t          sack;      // bit i: rcv_nxt + 1 + i received
   } nv_ev_rx_data_t;
 
   typedef struct packed {
@@ -152,9 +152,9 @@ package nv_pkg;
   } nv_ev_rx_complete_t;
 
   typedef struct packed {
-    psn_t high_psn;      // highest PSN received, cum_psn - 1 when none above
-    msn_t conf_msn;
-    psn_t cum_psn;
+    psn_t  high_psn;  // highest PSN received, cum_psn - 1 when none above
+    msn_t  conf_msn;
+    psn_t  cum_psn;
     sack_t sack;
   } nv_ev_rx_ack_t;
 
@@ -204,9 +204,7 @@ package nv_pkg;
   } nv_rx_event_t;
 
   // EVENT CREDITS
-  typedef struct packed {
-    qpn_t qpn;
-  } nv_credit_req_t;
+  typedef struct packed {qpn_t qpn;} nv_credit_req_t;
 
   // PACKET GENERATOR INSTRUCTIONS
   typedef enum logic [2:0] {
@@ -232,7 +230,7 @@ package nv_pkg;
 
   // TIMER COMMANDS
   typedef enum logic [1:0] {
-    TC_START = 2'd0,  // start or restart with a new deadline
+    TC_START  = 2'd0,  // start or restart with a new deadline
     TC_CANCEL = 2'd1
   } nv_tmr_op_e;
 
@@ -245,10 +243,10 @@ package nv_pkg;
 
   // COMPLETION AND LIFECYCLE REQUESTS TO THE HOST INTERFACE
   typedef enum logic [1:0] {
-    CR_SEND_DONE = 2'd0,  // complete send entries below upto_idx
-    CR_FATAL = 2'd1,      // QP must go to error with status
-    CR_FLUSH_MARK = 2'd2, // pipeline has flushed the QP
-    CR_OPEN_DONE = 2'd3   // context initialised, QP may turn ready
+    CR_SEND_DONE  = 2'd0,  // complete send entries below upto_idx
+    CR_FATAL      = 2'd1,  // QP must go to error with status
+    CR_FLUSH_MARK = 2'd2,  // pipeline has flushed the QP
+    CR_OPEN_DONE  = 2'd3   // context initialised, QP may turn ready
   } nv_cq_req_kind_e;
 
   typedef struct packed {
@@ -268,24 +266,22 @@ package nv_pkg;
   } nv_rcq_req_t;
 
   // DMA error reported by a unit that owns the failing transfer
-  typedef struct packed {
-    qpn_t qpn;
-  } nv_dma_err_t;
+  typedef struct packed {qpn_t qpn;} nv_dma_err_t;
 
   // HOST INTERFACE WRITES INTO OTHER UNITS
   typedef struct packed {
-    qpn_t qpn;
+    qpn_t  qpn;
     slot_t slot;
     addr_t addr;
-    len_t length;
+    len_t  length;
   } nv_sq_fill_t;
 
   typedef struct packed {
-    qpn_t qpn;
+    qpn_t  qpn;
     slot_t slot;
-    idx_t rq_idx;
+    idx_t  rq_idx;
     addr_t addr;
-    len_t length;
+    len_t  length;
   } nv_rq_fill_t;
 
   typedef struct packed {
@@ -303,15 +299,15 @@ package nv_pkg;
 
   // COMPLETION WRITER JOBS (host interface internal)
   typedef struct packed {
-    qpn_t qpn;
-    cqn_t cqn;
-    logic is_recv;
-    idx_t idx;             // work-entry ring index
+    qpn_t        qpn;
+    cqn_t        cqn;
+    logic        is_recv;
+    idx_t        idx;        // work-entry ring index
     logic [63:0] wr_id;
-    len_t bytes;           // received length, or a send's posted length
-    logic read_back;       // wr_id and a send's length are read from the work entry
-    addr_t wqe_addr;       // address of the work entry, for a read back
-    nv_status_e status;
+    len_t        bytes;      // received length, or a send's posted length
+    logic        read_back;  // wr_id and a send's length are read from the work entry
+    addr_t       wqe_addr;   // address of the work entry, for a read back
+    nv_status_e  status;
   } nv_cpl_job_t;
 
   typedef struct packed {
@@ -322,14 +318,14 @@ package nv_pkg;
 
   // RECEIVED DATA PACKET (parser to placement)
   typedef struct packed {
-    qpn_t qpn;
-    nv_opcode_e opcode;
-    psn_t psn;
-    msn_t msn;
-    logic [31:0] offset;         // byte offset in the message
-    logic [12:0] payload_len;    // bytes, 0 to 4096
-    logic [6:0] payload_start;   // byte of beat 0 where payload begins
-    logic has_payload_beats;     // payload beats follow on the data stream
+    qpn_t        qpn;
+    nv_opcode_e  opcode;
+    psn_t        psn;
+    msn_t        msn;
+    logic [31:0] offset;             // byte offset in the message
+    logic [12:0] payload_len;        // bytes, 0 to 4096
+    logic [6:0]  payload_start;      // byte of beat 0 where payload begins
+    logic        has_payload_beats;  // payload beats follow on the data stream
   } nv_rx_pkt_t;
 
   typedef struct packed {

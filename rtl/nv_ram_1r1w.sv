@@ -1,23 +1,23 @@
 // One-read one-write RAM with registered read data
 module nv_ram_1r1w #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 32,
-  parameter bit          WRITE_MASK = 1'b0,  // wmask and rst_n are used
-  localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    parameter bit WRITE_MASK = 1'b0,  // wmask and rst_n are used
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic             clk,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic             rst_n = 1'b1,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic             we,
-  input  logic [AW-1:0]    waddr,
-  input  logic [WIDTH-1:0] wdata,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [WIDTH-1:0] wmask = '1,  // set bits are written
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic             re,
-  input  logic [AW-1:0]    raddr,
-  output logic [WIDTH-1:0] rdata
+    input  logic             clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic             rst_n = 1'b1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             we,
+    input  logic [   AW-1:0] waddr,
+    input  logic [WIDTH-1:0] wdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [WIDTH-1:0] wmask = '1,    // set bits are written
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             re,
+    input  logic [   AW-1:0] raddr,
+    output logic [WIDTH-1:0] rdata
 );
 
   // MACRO CHOICE
@@ -86,7 +86,7 @@ module nv_ram_1r1w #(
 
     // STORAGE
     // A read of the address written in the same cycle returns the old word.
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
       if (we) begin
@@ -108,10 +108,10 @@ module nv_ram_1r1w #(
     // Without a write mask pend_we has no reset, as a stray first write can only land in a
     // memory whose words are not yet defined.
     logic             pend_we;
-    logic [AW-1:0]    pend_addr;
+    logic [   AW-1:0] pend_addr;
     logic [WIDTH-1:0] pend_data;
     logic             drain_we;
-    logic [AW-1:0]    drain_addr;
+    logic [   AW-1:0] drain_addr;
     logic [WIDTH-1:0] drain_data;
     logic [WIDTH-1:0] drain_mask;
     logic             read_hit;
@@ -144,7 +144,7 @@ module nv_ram_1r1w #(
       // so at most one of them is blocked by the read and the other drains.
       logic [WIDTH-1:0] pend_mask;
       logic             hold_valid;
-      logic [AW-1:0]    hold_addr;
+      logic [   AW-1:0] hold_addr;
       logic [WIDTH-1:0] hold_data;
       logic [WIDTH-1:0] hold_mask;
       logic             hold_blocked;
@@ -152,7 +152,7 @@ module nv_ram_1r1w #(
       logic             drain_hold;
       logic             keep_valid;
       logic             keep_pend;
-      logic [AW-1:0]    keep_addr;
+      logic [   AW-1:0] keep_addr;
       logic [WIDTH-1:0] keep_data;
       logic [WIDTH-1:0] keep_mask;
       logic             merge;
@@ -168,12 +168,12 @@ module nv_ram_1r1w #(
       assign drain_mask   = drain_hold ? hold_mask : pend_mask;
 
       // Word left over after the drain, which a new write of the same address joins
-      assign keep_pend  = !(hold_valid && hold_blocked);
-      assign keep_valid = keep_pend ? (pend_we && (pend_blocked || drain_hold)) : 1'b1;
-      assign keep_addr  = keep_pend ? pend_addr : hold_addr;
-      assign keep_data  = keep_pend ? pend_data : hold_data;
-      assign keep_mask  = keep_pend ? pend_mask : hold_mask;
-      assign merge      = we && keep_valid && (keep_addr == waddr);
+      assign keep_pend    = !(hold_valid && hold_blocked);
+      assign keep_valid   = keep_pend ? (pend_we && (pend_blocked || drain_hold)) : 1'b1;
+      assign keep_addr    = keep_pend ? pend_addr : hold_addr;
+      assign keep_data    = keep_pend ? pend_data : hold_data;
+      assign keep_mask    = keep_pend ? pend_mask : hold_mask;
+      assign merge        = we && keep_valid && (keep_addr == waddr);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -203,9 +203,11 @@ module nv_ram_1r1w #(
       assign hit_mask = hold_hit ? hold_mask : (pend_hit ? pend_mask : '0);
 
 `ifndef SYNTHESIS
-      a_distinct_words: assert property (@(posedge clk) disable iff (!rst_n)
+      a_distinct_words :
+      assert property (@(posedge clk) disable iff (!rst_n)
         hold_valid && pend_we |-> (hold_addr != pend_addr));
-      a_read_not_written: assert property (@(posedge clk) disable iff (!rst_n)
+      a_read_not_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
         re && drain_we |-> (drain_addr != raddr));
 `endif
 
@@ -214,10 +216,10 @@ module nv_ram_1r1w #(
     // MACRO TILES
     logic [ROW_BITS-1:0] tile_wdata;
     logic [ROW_BITS-1:0] tile_wmask;
-    logic [TILE_AW-1:0]  tile_waddr;
-    logic [TILE_AW-1:0]  tile_raddr;
-    logic [ROW_BITS-1:0] row_rdata [ROWS];
-    logic [ROWS-1:0]     row_read;
+    logic [ TILE_AW-1:0] tile_waddr;
+    logic [ TILE_AW-1:0] tile_raddr;
+    logic [ROW_BITS-1:0] row_rdata  [ROWS];
+    logic [    ROWS-1:0] row_read;
 
     assign tile_wdata = ROW_BITS'(drain_data);
     assign tile_wmask = ROW_BITS'(drain_mask);
@@ -234,41 +236,42 @@ module nv_ram_1r1w #(
         case (MACRO)
           MACRO_64X64: begin : g_64x64
             fakeregfile_64x64 u_macro (
-              .rclk     (clk),
-              .ren_in   (row_read[row]),
-              .raddr_in (tile_raddr),
-              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wclk     (clk),
-              .wen_in   (row_we),
-              .waddr_in (tile_waddr),
-              .wdata_in (tile_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (tile_wmask[col*TILE_WIDTH+:TILE_WIDTH])
+                .rclk     (clk),
+                .ren_in   (row_read[row]),
+                .raddr_in (tile_raddr),
+                .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in (tile_wmask[col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           MACRO_32X46: begin : g_32x46
             fakeregfile_32x46 u_macro (
-              .rclk     (clk),
-              .ren_in   (row_read[row]),
-              .raddr_in (tile_raddr),
-              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wclk     (clk),
-              .wen_in   (row_we),
-              .waddr_in (tile_waddr),
-              .wdata_in (tile_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (tile_wmask[col*TILE_WIDTH+:TILE_WIDTH])
+                .rclk     (clk),
+                .ren_in   (row_read[row]),
+                .raddr_in (tile_raddr),
+                .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in (tile_wmask[col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
-          default: begin : g_128x64
+          default:
+          begin : g_128x64
             fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .ren_in   (row_read[row]),
-              .raddr_in (tile_raddr),
-              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wclk     (clk),
-              .wen_in   (row_we),
-              .waddr_in (tile_waddr),
-              .wdata_in (tile_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (tile_wmask[col*TILE_WIDTH+:TILE_WIDTH])
+                .rclk     (clk),
+                .ren_in   (row_read[row]),
+                .raddr_in (tile_raddr),
+                .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in (tile_wmask[col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
         endcase
@@ -281,11 +284,11 @@ module nv_ram_1r1w #(
     // one-hot, and rd_word takes the buffered word at every read, so that neither the address
     // decode nor the compare with the buffer lies before the wide read multiplexer. Each
     // column has its own copy of the row select to split the load of a wide word.
-    logic [ROWS-1:0]     rd_sel [COLS];
+    logic [    ROWS-1:0] rd_sel         [COLS];
     logic                rd_held;
-    logic [WIDTH-1:0]    rd_word;
+    logic [   WIDTH-1:0] rd_word;
     logic [ROW_BITS-1:0] macro_row_bits;
-    logic [WIDTH-1:0]    macro_rdata;
+    logic [   WIDTH-1:0] macro_rdata;
 
     always_comb begin
       macro_row_bits = '0;
@@ -334,14 +337,17 @@ module nv_ram_1r1w #(
     end
 
 `ifndef SYNTHESIS
-    a_row_select: assert property (@(posedge clk) re && (32'(raddr) < DEPTH) |=> $onehot(rd_sel[0]));
+    a_row_select :
+    assert property (@(posedge clk) re && (32'(raddr) < DEPTH) |=> $onehot(rd_sel[0]));
 `endif
 
   end
 
 `ifndef SYNTHESIS
-  a_waddr_range: assert property (@(posedge clk) we |-> (32'(waddr) < DEPTH));
-  a_raddr_range: assert property (@(posedge clk) re |-> (32'(raddr) < DEPTH));
+  a_waddr_range :
+  assert property (@(posedge clk) we |-> (32'(waddr) < DEPTH));
+  a_raddr_range :
+  assert property (@(posedge clk) re |-> (32'(raddr) < DEPTH));
 `endif
 
 endmodule

@@ -76,9 +76,9 @@ module nv_rx_parser
 
   // What the first beat tells about a frame, kept to its last beat
   typedef struct packed {
-    logic        full;       // no room at the first beat
+    logic        full;          // no room at the first beat
     logic        malformed;
-    logic        qp_ok;      // QPN in range and QP ready
+    logic        qp_ok;         // QPN in range and QP ready
     logic [16:0] datagram_end;
     post_t       post;
   } frame_t;
@@ -124,14 +124,14 @@ module nv_rx_parser
   end
 
   // HEADER STAGES
-  logic              hdr_malformed;
-  logic              hdr_is_ack;
-  logic              hdr_is_data;
-  logic              hdr_qpn_known;
-  nv_rx_pkt_t        hdr_pkt;
-  sack_t             hdr_sack;
-  logic [NEED_W-1:0] hdr_need_beats;
-  logic [      16:0] hdr_datagram_end;
+  logic                    hdr_malformed;
+  logic                    hdr_is_ack;
+  logic                    hdr_is_data;
+  logic                    hdr_qpn_known;
+  nv_rx_pkt_t              hdr_pkt;
+  sack_t                   hdr_sack;
+  logic       [NEED_W-1:0] hdr_need_beats;
+  logic       [      16:0] hdr_datagram_end;
 
   nv_rx_parser_hdr #(
       .CFG(CFG)
@@ -239,9 +239,9 @@ module nv_rx_parser
           }
       };
 
-  assign view    = r2_first ? cur : frm;
+  assign view = r2_first ? cur : frm;
   assign reserve = r2_valid && r2_first;
-  assign len_ok  = (17'(r2_bytes) >= view.datagram_end);
+  assign len_ok = (17'(r2_bytes) >= view.datagram_end);
 
   always_comb begin
     if (view.full) begin
@@ -294,15 +294,15 @@ module nv_rx_parser
     logic [DATA_W-1:0] data;
   } wait_t;
 
-  logic [WAIT_STAGES-1:0] wait_valid;
-  wait_t                  wait_beat [WAIT_STAGES];
-  logic                   r5_valid;
-  logic                   r5_last;
-  logic                   r5_store;
-  logic                   r5_store_last;
-  drop_e                  r5_drop;
-  post_t                  r5_frame;
-  logic [     DATA_W-1:0] r5_data;
+  logic  [WAIT_STAGES-1:0] wait_valid;
+  wait_t                   wait_beat     [WAIT_STAGES];
+  logic                    r5_valid;
+  logic                    r5_last;
+  logic                    r5_store;
+  logic                    r5_store_last;
+  drop_e                   r5_drop;
+  post_t                   r5_frame;
+  logic  [     DATA_W-1:0] r5_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,9 +401,9 @@ module nv_rx_parser
   logic       [OCW-1:0] out_count;
   logic                 pkt_pop;
 
-  assign pkt_pop  = pkt_valid && pkt_ready;
-  assign direct   = (ram_count == '0) && !ram_inflight && (32'(out_count) < OUT_DEPTH);
-  assign ram_we   = pkt_push && !direct;
+  assign pkt_pop = pkt_valid && pkt_ready;
+  assign direct = (ram_count == '0) && !ram_inflight && (32'(out_count) < OUT_DEPTH);
+  assign ram_we = pkt_push && !direct;
   assign ram_re   = (ram_count != '0)
                     && ((32'(out_count) + 32'(ram_inflight) - 32'(pkt_pop)) < OUT_DEPTH);
   assign out_push = ram_inflight || (pkt_push && direct);

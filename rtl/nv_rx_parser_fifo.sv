@@ -33,23 +33,23 @@ module nv_rx_parser_fifo
     return (ptr == ptr_t'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  ptr_t            wr_ptr;
-  ptr_t            commit_ptr;
-  ptr_t            rd_ptr;
-  logic  [ CW-1:0] pending;  // beats written since the last frame boundary
-  logic  [ CW-1:0] avail;  // committed beats not yet read
-  ptr_t            wr_ptr_next;
-  logic  [ CW-1:0] pending_next;
-  logic            rd_en;
-  logic            rd_inflight;
-  logic  [OCW-1:0] out_count;
-  logic            out_pop;
-  logic            out_in_ready;
-  nv_rx_beat_t     ram_beat;
-  nv_rx_beat_t     wr_beat;
+  ptr_t                  wr_ptr;
+  ptr_t                  commit_ptr;
+  ptr_t                  rd_ptr;
+  logic        [ CW-1:0] pending;  // beats written since the last frame boundary
+  logic        [ CW-1:0] avail;  // committed beats not yet read
+  ptr_t                  wr_ptr_next;
+  logic        [ CW-1:0] pending_next;
+  logic                  rd_en;
+  logic                  rd_inflight;
+  logic        [OCW-1:0] out_count;
+  logic                  out_pop;
+  logic                  out_in_ready;
+  nv_rx_beat_t           ram_beat;
+  nv_rx_beat_t           wr_beat;
 
   // WRITE AND COMMIT
-  assign wr_ptr_next  = wr_valid ? ptr_inc(wr_ptr) : wr_ptr;
+  assign wr_ptr_next = wr_valid ? ptr_inc(wr_ptr) : wr_ptr;
   assign pending_next = pending + CW'(wr_valid);
 
   assign wr_beat = '{data: wr_data, last: wr_last};

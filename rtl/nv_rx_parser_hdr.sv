@@ -20,14 +20,14 @@ module nv_rx_parser_hdr
     output qpn_t qps_rd_qpn,
 
     // Header results, two cycles after the first beat
-    output logic                    hdr_malformed,      // any wire-format check failed
+    output logic                    hdr_malformed,    // any wire-format check failed
     output logic                    hdr_is_ack,
     output logic                    hdr_is_data,
-    output logic                    hdr_qpn_known,      // QPN below num_qp, lookup issued
-    output nv_rx_pkt_t              hdr_pkt,            // an ACK's cum_psn in psn, conf_msn in msn
+    output logic                    hdr_qpn_known,    // QPN below num_qp, lookup issued
+    output nv_rx_pkt_t              hdr_pkt,          // an ACK's cum_psn in psn, conf_msn in msn
     output sack_t                   hdr_sack,
-    output logic       [NEED_W-1:0] hdr_need_beats,     // frame FIFO beats, 0 without payload
-    output logic       [      16:0] hdr_datagram_end    // frame bytes up to the IPv4 datagram end
+    output logic       [NEED_W-1:0] hdr_need_beats,   // frame FIFO beats, 0 without payload
+    output logic       [      16:0] hdr_datagram_end  // frame bytes up to the IPv4 datagram end
 );
 
   localparam int unsigned IPWIN = 92;  // IPv4 header, UDP and ACK header at most
@@ -95,7 +95,7 @@ module nv_rx_parser_hdr
   logic  [       3:0] ihl;
   logic  [       5:0] ihl_bytes;
   logic  [      15:0] total_len;
-  byte_t              udp [UWIN];
+  byte_t              udp                                                              [UWIN];
   logic  [      15:0] udp_len;
   logic  [      16:0] udp_expect;  // total length minus the IPv4 header, borrow on top
   logic  [       7:0] opcode;
@@ -108,8 +108,8 @@ module nv_rx_parser_hdr
   logic               has_payload;
   logic  [       9:0] beats_round;
   logic  [NEED_W-1:0] need;
-  logic  [      15:0] word [30];
-  logic  [      18:0] part [4];
+  logic  [      15:0] word                                                             [  30];
+  logic  [      18:0] part                                                             [   4];
 
   assign ihl       = r1_ip[0][3:0];
   assign ihl_bytes = {ihl, 2'b00};
@@ -171,12 +171,12 @@ module nv_rx_parser_hdr
 
   always_ff @(posedge clk) begin
     if (r1_valid) begin
-      r2_checks_ok      <= ip_ok && udp_ok && len_ok && (op_data || op_ack);
-      r2_part           <= part;
-      hdr_is_ack        <= op_ack;
-      hdr_is_data       <= op_data;
-      hdr_qpn_known     <= (32'(dest_qpn) < CFG.num_qp);
-      hdr_pkt           <= '{
+      r2_checks_ok <= ip_ok && udp_ok && len_ok && (op_data || op_ack);
+      r2_part <= part;
+      hdr_is_ack <= op_ack;
+      hdr_is_data <= op_data;
+      hdr_qpn_known <= (32'(dest_qpn) < CFG.num_qp);
+      hdr_pkt <= '{
           qpn: qpn_t'(dest_qpn),
           opcode: nv_opcode_e'(opcode),
           psn: {udp[13], udp[14], udp[15]},
@@ -186,9 +186,9 @@ module nv_rx_parser_hdr
           payload_start: 7'(r1_l2_len) + 7'(ihl_bytes) + 7'(UDP_HDR_BYTES + DATA_HDR_BYTES),
           has_payload_beats: has_payload
       };
-      hdr_sack          <= {udp[24], udp[25], udp[26], udp[27], udp[28], udp[29], udp[30], udp[31]};
-      hdr_need_beats    <= (op_data && has_payload) ? need : '0;
-      hdr_datagram_end  <= {1'b0, total_len} + 17'(r1_l2_len);
+      hdr_sack <= {udp[24], udp[25], udp[26], udp[27], udp[28], udp[29], udp[30], udp[31]};
+      hdr_need_beats <= (op_data && has_payload) ? need : '0;
+      hdr_datagram_end <= {1'b0, total_len} + 17'(r1_l2_len);
     end
   end
 

@@ -150,7 +150,7 @@ module nv_rx_placement
   logic                        retire_valid;
   logic                        retire_epoch;
 
-  nv_cnt_vec_t state_cnt;
+  nv_cnt_vec_t                 state_cnt;
 
   nv_rx_placement_state #(
       .CFG(CFG)
@@ -161,7 +161,7 @@ module nv_rx_placement
       .op          (op),
       .replay      (replay),
       .replay_op   (replay_op),
-      .replay_next(replay_next),
+      .replay_next (replay_next),
       .op_exit     (op_exit),
       .rqc_we      (rqc_we),
       .rqc_waddr   (rqc_waddr),

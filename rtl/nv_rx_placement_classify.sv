@@ -155,7 +155,7 @@ module nv_rx_placement_classify
   logic too_long;
   logic is_pkt;
 
-  assign is_pkt   = (op.kind == PL_OP_PKT);
+  assign is_pkt = (op.kind == PL_OP_PKT);
 
   // Before rcv_nxt, or at or past rcv_nxt + WIN
   function automatic logic [1:0] window_test(input psn_t psn, input psn_t rcv_nxt);
@@ -165,11 +165,11 @@ module nv_rx_placement_classify
   endfunction
 
   logic [PEND-1:0][1:0] test_fresh;
-  logic [1:0]           test_self;
-  logic [1:0]           test_s8;
-  logic [1:0]           test_s9;
-  logic [1:0]           test_ram;
-  logic [1:0]           test_ahead;
+  logic [     1:0]      test_self;
+  logic [     1:0]      test_s8;
+  logic [     1:0]      test_s9;
+  logic [     1:0]      test_ram;
+  logic [     1:0]      test_ahead;
 
   always_comb begin
     test_ahead = '0;

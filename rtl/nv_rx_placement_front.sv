@@ -112,9 +112,9 @@ module nv_rx_placement_front
 
   // REPLAY
   // The stalled packet is taken at once and the operation behind it waits a cycle here.
-  logic   behind_valid;  // an operation was selected in the previous cycle
-  logic   held_valid;
-  pl_op_t held_op;
+  logic                  behind_valid;  // an operation was selected in the previous cycle
+  logic                  held_valid;
+  pl_op_t                held_op;
 
   // SELECTION
   logic                  pick_replay;

@@ -434,7 +434,7 @@ module nv_rx_placement_state
     end
   end
 
-  assign conf_re      = st_valid[7];
+  assign conf_re = st_valid[7];
 
   // S9: WRITTEN STATE, NOT YET VISIBLE TO A READ
   always_ff @(posedge clk or negedge rst_n) begin

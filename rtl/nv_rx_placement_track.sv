@@ -136,7 +136,7 @@ module nv_rx_placement_track
   assign room          = (32'(rcq_count) + 32'(c1_valid && c1_op.complete) < RCQ_DEPTH)
                       && (cpl_probe_hit || (32'(cpl_ev_used) + 32'(c1_valid && c1_op.complete) < CPL_SLOTS));
   assign head_ready = head_valid && (!need_resp || resp_valid) && (!head.marker || room);
-  assign head_go   = head_ready && !init_valid;
+  assign head_go = head_ready && !init_valid;
   assign head_last = !head.marker || (part == head.count - 1'b1);
   assign head_pop = head_go && head_last;
   assign resp_pop = head_go && need_resp;
@@ -175,7 +175,7 @@ module nv_rx_placement_track
     end
   end
 
-  assign c0_valid = init_valid || (head_go && (head_op.set_err || head_op.complete));
+  assign c0_valid  = init_valid || (head_go && (head_op.set_err || head_op.complete));
 
   // The head reads even in a cycle an open or sweep takes, and then the word is
   // not used. An open needs no read, so init_valid stays off the read enables
@@ -260,8 +260,8 @@ module nv_rx_placement_track
   always_comb begin
     conf_wdata = '0;
     if (!c1_op.init) begin
-      conf_wdata.err  = c1_conf.err || c1_op.set_err;
-      conf_wdata.conf = c1_conf.conf + MSN_W'(c1_op.complete);
+      conf_wdata.err   = c1_conf.err || c1_op.set_err;
+      conf_wdata.conf  = c1_conf.conf + MSN_W'(c1_op.complete);
       // A failed write must never be confirmed to the sender
       conf_wdata.acked = conf_wdata.err ? c1_conf.acked : conf_wdata.conf;
     end

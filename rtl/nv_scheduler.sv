@@ -162,15 +162,22 @@ module nv_scheduler
     end
   end
 
-  a_notice_range: assert property (notice_valid |-> (32'(notice_qpn) < NUM_QP));
-  a_ret_range: assert property (ret_valid |-> (32'(ret_qpn) < NUM_QP));
-  a_ret_from_pipeline: assert property (ret_valid |-> in_pipeline[qp_index_t'(ret_qpn)]);
-  a_dispatch_exclusive: assert property (deq_valid |-> !in_pipeline[qp_index_t'(deq_qpn)]);
-  a_ret_push_once: assert property (ret_push |-> !in_queue[in_ret_idx] && !in_pipeline[in_ret_idx]);
-  a_new_push_once:
+  a_notice_range :
+  assert property (notice_valid |-> (32'(notice_qpn) < NUM_QP));
+  a_ret_range :
+  assert property (ret_valid |-> (32'(ret_qpn) < NUM_QP));
+  a_ret_from_pipeline :
+  assert property (ret_valid |-> in_pipeline[qp_index_t'(ret_qpn)]);
+  a_dispatch_exclusive :
+  assert property (deq_valid |-> !in_pipeline[qp_index_t'(deq_qpn)]);
+  a_ret_push_once :
+  assert property (ret_push |-> !in_queue[in_ret_idx] && !in_pipeline[in_ret_idx]);
+  a_new_push_once :
   assert property (new_push |-> !in_queue[in_notice_idx] && !in_pipeline[in_notice_idx]);
-  a_pushes_distinct: assert property (ret_push && new_push |-> in_ret_idx != in_notice_idx);
-  a_queued_active: assert property (deq_valid |-> is_active[qp_index_t'(deq_qpn)]);
+  a_pushes_distinct :
+  assert property (ret_push && new_push |-> in_ret_idx != in_notice_idx);
+  a_queued_active :
+  assert property (deq_valid |-> is_active[qp_index_t'(deq_qpn)]);
 `endif
 
 endmodule

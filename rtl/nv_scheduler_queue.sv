@@ -95,11 +95,12 @@ module nv_scheduler_queue #(
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_no_overflow: assert property (ram_we |-> (32'(ram_count) < DEPTH));
-  a_head_takes: assert property (head_push |-> head_in_ready);
-  a_pop_valid: assert property (head_pop |-> head_valid);
+  default disable iff (!rst_n); a_no_overflow :
+  assert property (ram_we |-> (32'(ram_count) < DEPTH));
+  a_head_takes :
+  assert property (head_push |-> head_in_ready);
+  a_pop_valid :
+  assert property (head_pop |-> head_valid);
 `endif
 
 endmodule

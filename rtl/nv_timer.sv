@@ -332,16 +332,22 @@ module nv_timer
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_cmd_stable: assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd));
-  a_cmd_op: assert property (cmd_valid |-> (cmd.op == TC_START) || (cmd.op == TC_CANCEL));
-  a_cmd_delay: assert property (cmd_valid && (cmd.op == TC_START) |-> (cmd.delay != '0));
-  a_cmd_qpn: assert property (cmd_valid |-> (32'(cmd.qpn) < CFG.num_qp));
-  a_ev_no_overflow: assert property (expire_valid |-> ev_in_ready);
-  a_time: assert property (now_tick == walk_tick + tick_t'(pending));
-  a_load_alone: assert property (load_done |-> (walk_state == W_WAIT));
-  a_one_load: assert property (inject_load |-> (walk_state != W_WAIT) && (walk_state != W_WALK));
+  default disable iff (!rst_n); a_cmd_stable :
+  assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd));
+  a_cmd_op :
+  assert property (cmd_valid |-> (cmd.op == TC_START) || (cmd.op == TC_CANCEL));
+  a_cmd_delay :
+  assert property (cmd_valid && (cmd.op == TC_START) |-> (cmd.delay != '0));
+  a_cmd_qpn :
+  assert property (cmd_valid |-> (32'(cmd.qpn) < CFG.num_qp));
+  a_ev_no_overflow :
+  assert property (expire_valid |-> ev_in_ready);
+  a_time :
+  assert property (now_tick == walk_tick + tick_t'(pending));
+  a_load_alone :
+  assert property (load_done |-> (walk_state == W_WAIT));
+  a_one_load :
+  assert property (inject_load |-> (walk_state != W_WAIT) && (walk_state != W_WALK));
 `endif
 
 endmodule

@@ -83,53 +83,53 @@ module nv_timer_lists
   } op_t;
 
   // STAGE REGISTERS
-  logic                     s0_valid;
-  op_t                      s0;
-  logic                     s1_valid;
-  op_t                      s1;
-  logic                     s2_valid;
-  logic                     s2_load;
-  logic                     s2_pop;
-  logic                     s2_hit;
-  logic                     s2_expire;
-  logic                     s2_unlink;
-  logic                     s2_insert;
-  qp_t                      s2_qpn;
-  logic                     s2_old_set;
-  logic  [HAW-1:0]          s2_head_a;
-  logic  [HAW-1:0]          s2_head_b;
-  logic                     s2_meta_we;
-  rec_t                     s2_meta;
-  gen_t                     s2_gen;
+  logic                    s0_valid;
+  op_t                     s0;
+  logic                    s1_valid;
+  op_t                     s1;
+  logic                    s2_valid;
+  logic                    s2_load;
+  logic                    s2_pop;
+  logic                    s2_hit;
+  logic                    s2_expire;
+  logic                    s2_unlink;
+  logic                    s2_insert;
+  qp_t                     s2_qpn;
+  logic                    s2_old_set;
+  logic [HAW-1:0]          s2_head_a;
+  logic [HAW-1:0]          s2_head_b;
+  logic                    s2_meta_we;
+  rec_t                    s2_meta;
+  gen_t                    s2_gen;
 
   // RAM PORTS
-  logic                     meta_we;
-  qp_t                      meta_waddr;
-  rec_t                     meta_wdata;
-  logic                     meta_re;
-  rec_t                     meta_rdata;
+  logic                    meta_we;
+  qp_t                     meta_waddr;
+  rec_t                    meta_wdata;
+  logic                    meta_re;
+  rec_t                    meta_rdata;
 
-  logic  [    1:0]          head_re;
-  logic  [    1:0][HAW-1:0] head_raddr;
-  ptr_t  [    1:0]          head_rdata;
-  logic  [    1:0]          head_ram_we;
-  logic  [    1:0][HAW-1:0] head_ram_waddr;
-  ptr_t  [    1:0]          head_ram_wdata;
+  logic [    1:0]          head_re;
+  logic [    1:0][HAW-1:0] head_raddr;
+  ptr_t [    1:0]          head_rdata;
+  logic [    1:0]          head_ram_we;
+  logic [    1:0][HAW-1:0] head_ram_waddr;
+  ptr_t [    1:0]          head_ram_wdata;
 
-  logic  [    1:0]          next_we;
-  qp_t   [    1:0]          next_waddr;
-  ptr_t  [    1:0]          next_wdata;
-  ptr_t  [    1:0]          next_rdata;
-  ptr_t  [    1:0]          chase_rdata;
+  logic [    1:0]          next_we;
+  qp_t  [    1:0]          next_waddr;
+  ptr_t [    1:0]          next_wdata;
+  ptr_t [    1:0]          next_rdata;
+  ptr_t [    1:0]          chase_rdata;
 
-  logic  [    1:0]          prev_we;
-  qp_t   [    1:0]          prev_waddr;
-  ptr_t  [    1:0]          prev_wdata;
-  ptr_t  [    1:0]          prev_rdata;
+  logic [    1:0]          prev_we;
+  qp_t  [    1:0]          prev_waddr;
+  ptr_t [    1:0]          prev_wdata;
+  ptr_t [    1:0]          prev_rdata;
 
   // INIT SWEEP
-  logic  [ SW-1:0]          sweep_idx;
-  logic                     sweeping;
+  logic [ SW-1:0]          sweep_idx;
+  logic                    sweeping;
 
   assign sweeping = !init_done;
 
@@ -430,17 +430,20 @@ module nv_timer_lists
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  a_no_op_in_sweep: assert property (sweeping |-> !op_valid);
-  a_one_kind: assert property (op_valid |-> $onehot({op_start, op_cancel, op_pop, op_load}));
-  a_qpn_range: assert property (op_valid && !op_load |-> (32'(op_qpn) < CFG.num_qp));
+  default disable iff (!rst_n); a_no_op_in_sweep :
+  assert property (sweeping |-> !op_valid);
+  a_one_kind :
+  assert property (op_valid |-> $onehot({op_start, op_cancel, op_pop, op_load}));
+  a_qpn_range :
+  assert property (op_valid && !op_load |-> (32'(op_qpn) < CFG.num_qp));
   // An armed record is on the list its record names: it is the head or has a
   // predecessor.
-  a_unlink_linked:
+  a_unlink_linked :
   assert property (s2_valid && s2_unlink && !is_head |-> prev_ptr.valid && head_at_a.valid);
-  a_insert_not_self: assert property (s2_valid && s2_insert |-> head_at_b != self_ptr);
-  a_next_not_self: assert property (s2_valid && s2_unlink |-> next_ptr != self_ptr);
+  a_insert_not_self :
+  assert property (s2_valid && s2_insert |-> head_at_b != self_ptr);
+  a_next_not_self :
+  assert property (s2_valid && s2_unlink |-> next_ptr != self_ptr);
 `endif
 
 endmodule

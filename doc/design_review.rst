@@ -252,10 +252,19 @@ the README.
        generator behind other QPs' packets and its coalesced ACKs come later
        than its timeout, so the timeout resends packets that have arrived:
        about 180 duplicates a direction in ``peer_down``, on QPs that lost
-       nothing.
+       nothing. Issued data often waits in the generator's read and staging
+       path for longer than the timer of 1,024 cycles, so a timeout that
+       finds tx_next at snd_nxt still resent 25.
      - target miss
-     - A timeout only restarts the timer while new data of the QP waits in
-       the generator (tx_next before snd_nxt).
+     - A timeout acts only when the generator has issued and sent every
+       granted PSN (tx_next at snd_nxt, no returned new-data chunk of the
+       QP held) and had already done so when the timer period began
+       (tx_quiet), or the period began with the post that started the
+       timer. Otherwise it only restarts the timer. A chunk whose read is
+       still outstanding does not hold the timeout, so a QP still runs out
+       of retries while its reads are in flight (``retry_in_flight``). The
+       held answer is read from registers in S3 and applied in S4.
      - ``peer_down`` (QPs of the live peer resend at most 1.5 packets a
-       packet lost; 25 resends for none lost remain, a known issue),
-       pipeline unit test
+       packet lost, none resent), ``tx_pause_timeout``,
+       ``retry_in_flight``, pipeline and generator unit tests, protocol
+       model

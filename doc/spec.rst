@@ -253,7 +253,10 @@ FIFOs (generator instructions, timer commands, completion requests).
 ``disp_ok`` is low while any output FIFO has fewer free entries than the
 events that can be between the scheduler's dispatch and S4. The pipeline
 never stalls. The generator's tx_next read (``txn_rd_*``) is issued in S1
-and answered one cycle later.
+for every event and answered one cycle later. Its held read is issued in S3
+with the QP there (``held_qpn``) and answered one cycle later in S4
+(``held``), which is set while the generator holds returned new data of the
+QP that has not been sent. Both ends of the held read are registers.
 
 The context holds the fields below. Send state is in PSNs, message numbers
 (``msn``, on the wire) and SQ indices (``sq``).
@@ -288,6 +291,8 @@ The context holds the fields below. Send state is in PSNs, message numbers
      - current timeout in ticks
    * - gen, timer_on
      - timer generation, timer running
+   * - tx_quiet
+     - every granted PSN had been sent when the timer period began
    * - ack_count
      - accepted in-order packets since the last ACK sent
 
@@ -370,19 +375,34 @@ on progress while something is still unconfirmed, and cancelled when
 everything is confirmed. Every start, restart and cancel takes a new
 generation.
 
+The generator has sent every granted PSN when its tx_next equals snd_nxt
+and ``held`` is clear. S2 compares tx_next and S4 applies ``held``.
+tx_quiet records whether every granted PSN had been sent when the timer
+period began. QP_CMD open clears it. A post sets it when the post
+starts the timer, so that a lone message is resent one timeout after its
+post, and clears it otherwise. An ACK that restarts the timer sets it to
+the generator's answer, or clears it when the ACK grants new PSNs, and an
+ACK that draws resends clears it.
+
 Timeout. A TIMEOUT with an old generation is discarded and counted. With the
 current one:
 
-- Packets in flight (snd_una ≠ snd_nxt): S1 reads the generator's tx_next.
-  If tx_next ≠ snd_nxt, new data of the QP is still waiting in the
-  generator, so the timer is restarted and nothing else changes. The QP's
-  packets and ACKs then wait behind other QPs' traffic, and a short timer
-  would otherwise resend packets that are not lost (about 180 duplicates a
-  direction in ``peer_down``).
-- Otherwise, with packets in flight, retries and stalls count one, rto
-  doubles (at most 32,767 ticks), a new round opens, burst recovery opens at
-  tx_next, and the timer restarts. The resend is snd_una alone (GI_UPDATE
-  with mask bit 0) when a scoreboard bit is set. With the scoreboard empty
+- Packets in flight (snd_una ≠ snd_nxt): the timeout acts only when the
+  generator has sent every granted PSN and tx_quiet is set, so the last
+  packet left at least one timer period ago. Otherwise the timer is
+  restarted with rto, tx_quiet takes the generator's answer, and nothing
+  else changes. The QP's packets and ACKs then wait behind other QPs'
+  traffic. In ``peer_down`` issued data often waits in the generator's
+  read and staging path for longer than the timer of 1,024 cycles, and a
+  timeout that looked at tx_next alone resent 25 packets that were not
+  lost. A timeout that S2 lets act is turned back into a restart in S4
+  when ``held`` is set: the timer restarts with the old rto, tx_quiet is
+  cleared, no instruction or completion is pushed, and retries, stalls and
+  the recovery state keep their values.
+- Otherwise, with packets in flight, tx_quiet is set, retries and stalls
+  count one, rto doubles (at most 32,767 ticks), a new round opens, burst
+  recovery opens at tx_next, and the timer restarts. The resend is snd_una
+  alone (GI_UPDATE with mask bit 0) when a scoreboard bit is set. With the scoreboard empty
   it is the last PSN sent, tx_next − 1 (GI_PROBE), whose ACK carries the
   receiver's highest PSN even when the burst took every packet above
   snd_una. When stalls reaches 2, the resend
@@ -457,12 +477,22 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
 - ``fence_req`` and ``fence_done`` as in placement, for payload reads.
 - A read with an error response reports ``dma_err`` for its QP and the packet
   is not sent.
+- The held read answers ``held`` for a QP with a new-data chunk whose read
+  data has fully returned and whose read ID the framer has not yet released
+  at the last beat of its last packet. That beat is then at most five beats
+  from the TX port (the framer's three stages and its output buffer). A
+  chunk whose read is still outstanding is left out, because a read at host
+  latency is not a packet waiting behind other QPs' traffic, and a QP must
+  reach its retry limit while its reads are in flight. Resend chunks are
+  left out too, because they go ahead of new data.
 
 Every generator instruction but GI_ACK carries psn_b = tx_limit, psn_c =
 snd_una copy and mtu_log. PP_EVENTS counts every event, PP_TIMEOUTS every
 timeout of the current generation that is acted on (not one that only
 restarts the timer), PP_RETX_REQ every event whose instruction asks for a
-resend. TIMEOUT_BASE must be at least 1.
+resend. These pulses are registered after S4, so they reach the counters
+one cycle after the event leaves the pipeline. TIMEOUT_BASE must be at
+least 1.
 
 Timer
 ~~~~~
@@ -615,7 +645,7 @@ Two Murphi models under ``model/`` are run by ``make model`` with rumur
        window, no QP failure under these bounded faults, every timeout that
        counts a retry paid for by a fault (a lost frame, an ACK lost to a
        full channel, a skipped RX_COMPLETE or the early expiry), no deadlock
-     - 9,035,419
+     - 9,992,979
    * - ``dispatch.m``
      - three QPs, three event entries, six events a run, cycle by cycle
        with the two event-read stages and four pipeline stages
@@ -631,7 +661,10 @@ What the models leave out:
   and no second QP. The timer fires only once nothing else can move (plus
   one early expiry), which stands for a timeout longer than any queueing.
   PSN wrap, the 256-packet window and the 16-message limit are covered by
-  simulation.
+  simulation. The generator puts a packet on the channel as it issues it,
+  so the model has no held chunks or reads in flight, and tx_quiet follows
+  tx_next alone. Leaving reads in flight out of ``held`` rests on
+  simulation (``retry_in_flight``, ``peer_down``).
 - The dispatch model has no credit check of network events, no per-QP cap
   and no reserve. Sources wait while no entry is free. ``disp_ok`` is a free
   input each cycle.
@@ -646,9 +679,9 @@ Decisions the models forced:
 - The generator must serve resends ahead of new data, and a timer expiry
   that arrives while resends are still queued in the generator must not
   count against the retry limit faster than the resends can leave. In the
-  model the expiry waits for the generator to go quiet. In the RTL this is
-  the tx_next check: a timeout acts only once every PSN granted has been
-  issued.
+  model the expiry waits for the generator to go quiet. In the RTL a
+  timeout acts only once every PSN granted has been sent, and was already
+  sent when the timer period began (see "Timeout").
 - With the SACK map short of the window, the earlier burst rule (after a
   timeout, resend snd_una and then holes below a SACKed PSN) breaks "every
   timeout paid for by a fault": a PSN past the map costs a timeout of its

@@ -58,6 +58,7 @@ var
   retries: 0..RETRY_LIMIT+1;
   stalls: 0..2;
   timer_on: boolean;
+  tx_quiet: boolean;  -- every PSN granted was sent when the timer period began
   gen: gen_t;
   failed: boolean;
   unpaid: -PAID_MAX..FAULT_MAX;  -- timeouts that counted a retry less ACKs lost to a full channel
@@ -242,8 +243,11 @@ begin
   if msn_una = NMSG then
     if timer_on then timer_cancel(); endif;
   elsif progress | !timer_on then
+    tx_quiet := tx_next = snd_nxt;
     timer_start();
   endif;
+  -- resends drawn by the ACK leave during the period
+  if marked then tx_quiet := false; endif;
 end;
 
 -- SENDER: TIMEOUT
@@ -257,11 +261,13 @@ begin
   assert msn_una != NMSG "timer running with everything confirmed";
 
   if snd_una != snd_nxt then
-    -- new data not yet sent: restart only
-    if tx_next != snd_nxt then
+    -- data not yet sent, or sent during this period: restart only
+    if tx_next != snd_nxt | !tx_quiet then
+      tx_quiet := tx_next = snd_nxt;
       timer_start();
       return;
     endif;
+    tx_quiet := true;
     retries := retries + 1;
     if unpaid < FAULT_MAX then unpaid := unpaid + 1; endif;
     if retries > RETRY_LIMIT then
@@ -300,6 +306,7 @@ begin
     burst_valid := true;
     burst_psn := tx_next;
   else
+    tx_quiet := true;
     retries := retries + 1;
     if unpaid < FAULT_MAX then unpaid := unpaid + 1; endif;
     if retries > RETRY_LIMIT then
@@ -356,7 +363,7 @@ begin
   rec_valid := false; undefine rec_psn;
   burst_valid := false; undefine burst_psn;
   retries := 0; stalls := 0; failed := false; unpaid := 0;
-  gen := 0; timer_on := true; armed := true;
+  gen := 0; timer_on := true; tx_quiet := true; armed := true;
   tq_valid := false; undefine tq_gen;
   tx_next := 0;
   rcv_nxt := 0; conf := 0; ack_count := 0;

@@ -26,6 +26,8 @@ module nv_pipeline
     output logic        txn_rd_valid,
     output qpn_t        txn_rd_qpn,
     input  psn_t        txn_rd_psn,
+    output qpn_t        held_qpn,
+    input  logic        held,
     output logic        gen_instr_valid,
     input  logic        gen_instr_ready,
     output instr_t      gen_instr,
@@ -86,7 +88,7 @@ module nv_pipeline
   logic      s2_last;
 
   assign ram_raddr    = ev.ev.qpn[QP_AW-1:0];
-  assign txn_rd_valid = ev_valid && (ev.ev.kind == EV_TIMEOUT);
+  assign txn_rd_valid = ev_valid;
   assign txn_rd_qpn   = ev.ev.qpn;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,6 +132,9 @@ module nv_pipeline
   logic      s4_valid;
   nv_pp_s4_t s4;
 
+  // The generator answers for the QP in S3 one cycle later, from registers on both sides.
+  assign held_qpn = s3.qpn;
+
   nv_pipeline_s3 #(
       .CFG(CFG)
   ) u_s3 (
@@ -142,19 +147,39 @@ module nv_pipeline
       .out       (s4)
   );
 
-  // S4: RECOVERY ROUND
+  // S4: RECOVERY ROUND AND HELD DATA
+  logic                    withhold;
   logic                    resend_any;
   logic       [SB_LOG-1:0] resend_top;
   nv_pp_ctx_t              ctx_out;
 
-  assign resend_any = (s4.gi.op == GI_UPDATE) && (s4.gi.mask != '0);
+  assign withhold   = s4.held.act && held;
+  assign resend_any = (s4.gi.op == GI_UPDATE) && (s4.gi.mask != '0) && !withhold;
   assign resend_top = highest_set(s4.gi.mask);
 
+  // Resends drawn by an ACK leave during the timer period that is running, so the next
+  // expiry must find them sent before the timeout can act.
   always_comb begin
     ctx_out = s4.ctx;
     if (resend_any) begin
       ctx_out.rec_valid = 1'b1;
       ctx_out.rec_psn   = s4.ctx.snd_una + PSN_W'(resend_top);
+    end
+    if ((resend_any && s4.gi.on_resend) || (s4.held.quiet && held)) begin
+      ctx_out.tx_quiet = 1'b0;
+    end
+
+    // Held data turns the timeout into a restart
+    if (withhold) begin
+      ctx_out.state       = QP_READY;
+      ctx_out.timer_on    = 1'b1;
+      ctx_out.tx_quiet    = 1'b0;
+      ctx_out.retries     = s4.held.kept.retries;
+      ctx_out.stalls      = s4.held.kept.stalls;
+      ctx_out.rto         = s4.held.kept.rto;
+      ctx_out.rec_valid   = s4.held.kept.rec_valid;
+      ctx_out.burst_valid = s4.held.kept.burst_valid;
+      ctx_out.burst_psn   = s4.held.kept.burst_psn;
     end
   end
 
@@ -176,9 +201,9 @@ module nv_pipeline
   tmr_cmd_t tc_entry;
   cq_req_t  cr_entry;
 
-  assign gi_push = s4_valid && (s4.gi.valid || (s4.gi.on_resend && resend_any));
+  assign gi_push = s4_valid && !withhold && (s4.gi.valid || (s4.gi.on_resend && resend_any));
   assign tc_push = s4_valid && s4.tc.valid;
-  assign cr_push = s4_valid && s4.cr.valid;
+  assign cr_push = s4_valid && s4.cr.valid && !withhold;
 
   always_comb begin
     gi_entry             = '0;
@@ -193,10 +218,10 @@ module nv_pipeline
     gi_entry.mtu_log     = s4.ctx.mtu_log;
 
     tc_entry             = '0;
-    tc_entry.op          = s4.tc.op;
+    tc_entry.op          = withhold ? TC_START : s4.tc.op;
     tc_entry.qpn         = s4.qpn;
     tc_entry.gen         = s4.ctx.gen;
-    tc_entry.delay       = s4.ctx.rto;
+    tc_entry.delay       = ctx_out.rto;
 
     cr_entry             = '0;
     cr_entry.kind        = s4.cr.kind;
@@ -266,14 +291,26 @@ module nv_pipeline
       && (cr_count <= COUNT_LIMIT);
 
   // COUNTERS
+  // The pulses are registered, because they depend on the generator's held answer and would
+  // otherwise carry it into the host interface's counters in the same cycle.
+  nv_cnt_vec_t cnt_next;
+
   always_comb begin
-    cnt_inc                       = '0;
-    cnt_inc[CNT_PP_EVENTS]        = s4_valid;
-    cnt_inc[CNT_PP_ACK_IGNORED]   = s4_valid && s4.cnt.ack_ignored;
-    cnt_inc[CNT_PP_STALE_TIMEOUT] = s4_valid && s4.cnt.stale_timeout;
-    cnt_inc[CNT_PP_NOT_READY]     = s4_valid && s4.cnt.not_ready;
-    cnt_inc[CNT_PP_TIMEOUTS]      = s4_valid && s4.cnt.timeout;
-    cnt_inc[CNT_PP_RETX_REQ]      = gi_push && ((s4.gi.op == GI_PROBE) || resend_any);
+    cnt_next                       = '0;
+    cnt_next[CNT_PP_EVENTS]        = s4_valid;
+    cnt_next[CNT_PP_ACK_IGNORED]   = s4_valid && s4.cnt.ack_ignored;
+    cnt_next[CNT_PP_STALE_TIMEOUT] = s4_valid && s4.cnt.stale_timeout;
+    cnt_next[CNT_PP_NOT_READY]     = s4_valid && s4.cnt.not_ready;
+    cnt_next[CNT_PP_TIMEOUTS]      = s4_valid && s4.cnt.timeout && !withhold;
+    cnt_next[CNT_PP_RETX_REQ]      = gi_push && ((s4.gi.op == GI_PROBE) || resend_any);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_inc <= '0;
+    end else begin
+      cnt_inc <= cnt_next;
+    end
   end
 
   // UNUSED INPUTS
@@ -320,7 +357,7 @@ module nv_pipeline
   ));
   a_start_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tc_push && s4.tc.op == TC_START |-> s4.ctx.rto != '0);
+    tc_push && tc_entry.op == TC_START |-> tc_entry.delay != '0);
   a_round_from_resend :
   assert property (@(posedge clk) disable iff (!rst_n) s4_valid && resend_any |-> gi_push);
 `endif

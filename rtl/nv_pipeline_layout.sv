@@ -2,33 +2,35 @@
 module nv_pipeline_layout
   import nv_pkg::*;
 (
-  input  logic          clk,
-  input  logic          rst_n,
-  input  nv_csr_cfg_t   csr,
-  output logic          init_done,
-  input  logic          ev_valid,
-  input  nv_deq_event_t ev,
-  output logic          ret_valid,
-  output qpn_t          ret_qpn,
-  output logic          ret_last,
-  output logic          disp_ok,
-  output logic          txn_rd_valid,
-  output qpn_t          txn_rd_qpn,
-  input  psn_t          txn_rd_psn,
-  output logic          gen_instr_valid,
-  input  logic          gen_instr_ready,
-  output nv_gen_instr_t gen_instr,
-  output logic          tmr_cmd_valid,
-  input  logic          tmr_cmd_ready,
-  output nv_tmr_cmd_t   tmr_cmd,
-  output logic          cq_req_valid,
-  input  logic          cq_req_ready,
-  output nv_cq_req_t    cq_req,
-  output nv_cnt_vec_t   cnt_inc
+    input  logic          clk,
+    input  logic          rst_n,
+    input  nv_csr_cfg_t   csr,
+    output logic          init_done,
+    input  logic          ev_valid,
+    input  nv_deq_event_t ev,
+    output logic          ret_valid,
+    output qpn_t          ret_qpn,
+    output logic          ret_last,
+    output logic          disp_ok,
+    output logic          txn_rd_valid,
+    output qpn_t          txn_rd_qpn,
+    input  psn_t          txn_rd_psn,
+    output qpn_t          held_qpn,
+    input  logic          held,
+    output logic          gen_instr_valid,
+    input  logic          gen_instr_ready,
+    output nv_gen_instr_t gen_instr,
+    output logic          tmr_cmd_valid,
+    input  logic          tmr_cmd_ready,
+    output nv_tmr_cmd_t   tmr_cmd,
+    output logic          cq_req_valid,
+    input  logic          cq_req_ready,
+    output nv_cq_req_t    cq_req,
+    output nv_cnt_vec_t   cnt_inc
 );
 
   nv_pipeline #(
-    .CFG(NV_CFG_LAYOUT)
+      .CFG(NV_CFG_LAYOUT)
   ) u_pipeline (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -43,6 +45,8 @@ module nv_pipeline_layout
       .txn_rd_valid   (txn_rd_valid),
       .txn_rd_qpn     (txn_rd_qpn),
       .txn_rd_psn     (txn_rd_psn),
+      .held_qpn       (held_qpn),
+      .held           (held),
       .gen_instr_valid(gen_instr_valid),
       .gen_instr_ready(gen_instr_ready),
       .gen_instr      (gen_instr),

@@ -34,7 +34,7 @@ package nv_pipeline_pkg;
   } nv_pp_state_e;
 
   localparam int unsigned CTX_USED_W = 2 + MTU_LOG_W + 3 * PSN_W + 2 * MSN_W + 2 * IDX_W + SQ_SLOTS
-      + SB_W + 2 * (1 + PSN_W) + RETRY_W + STALL_W + TICK_W + GEN_W + 1 + ACK_CNT_W + 1 + PSN_W;
+      + SB_W + 2 * (1 + PSN_W) + RETRY_W + STALL_W + TICK_W + GEN_W + 1 + ACK_CNT_W + 1 + PSN_W + 1;
 
   typedef struct packed {
     logic [CTX_W-CTX_USED_W-1:0] spare;
@@ -58,10 +58,28 @@ package nv_pipeline_pkg;
     tick_t rto;
     gen_t gen;
     logic timer_on;
+    logic tx_quiet;  // nothing of the QP was left to send when the timer period began
     logic [ACK_CNT_W-1:0] ack_count;
     logic high_valid;
     psn_t rcv_high;  // highest PSN received, for the ACK
   } nv_pp_ctx_t;
+
+  // CONTEXT KEPT BY A TIMEOUT THAT ONLY RESTARTS
+  typedef struct packed {
+    logic [RETRY_W-1:0] retries;
+    logic [STALL_W-1:0] stalls;
+    tick_t rto;
+    logic rec_valid;
+    logic burst_valid;
+    psn_t burst_psn;
+  } nv_pp_kept_t;
+
+  // GENERATOR CHECKS LEFT TO S4
+  typedef struct packed {
+    logic quiet;  // clear tx_quiet when the generator holds returned data of the QP
+    logic act;  // the timeout only restarts when the generator holds returned data of the QP
+    nv_pp_kept_t kept;  // context for that restart
+  } nv_pp_held_t;
 
   // COUNTER PULSES CARRIED DOWN THE STAGES
   typedef struct packed {
@@ -104,6 +122,7 @@ package nv_pipeline_pkg;
     nv_pp_tc_t tc;
     nv_pp_cr_t cr;
     nv_pp_cnt_t cnt;
+    nv_pp_held_t held;
     logic post_limit;  // grant the posted data up to the window
     logic hole_scan;  // select holes in the merged scoreboard
     logic go_back;  // resend every clear bit below hole_upper
@@ -130,6 +149,7 @@ package nv_pipeline_pkg;
     nv_pp_tc_t tc;
     nv_pp_cr_t cr;
     nv_pp_cnt_t cnt;
+    nv_pp_held_t held;
   } nv_pp_s4_t;
 
   // HELPERS

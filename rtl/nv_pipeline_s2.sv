@@ -106,6 +106,15 @@ module nv_pipeline_s2
   assign unconf_after = (msn_una_next != ctx.msn_next);
   assign progress     = ack_moved || conf_moved;
 
+  // SEND STATE AT A TIMER START
+  // Every granted PSN is issued, and the ACK grants nothing new. Returned data that the
+  // generator still holds is checked in S4.
+  logic issued_all;
+  logic ack_quiet;
+
+  assign issued_all = (txn_psn == ctx.snd_nxt);
+  assign ack_quiet  = issued_all && (ack_limit == ctx.snd_nxt);
+
   // LENERR WALK PREFIX COUNTS
   // Entries are rotated so that slot 0 is sq_una. S3 compares the counts
   // against the confirmed messages.
@@ -159,7 +168,7 @@ module nv_pipeline_s2
 
   assign tmo_current  = (timeout.gen == ctx.gen) && ctx.timer_on;
   assign tmo_flight   = (flight != '0);
-  assign tmo_waiting  = tmo_flight && (txn_psn != ctx.snd_nxt);
+  assign tmo_waiting  = tmo_flight && !(issued_all && ctx.tx_quiet);
   assign retries_next = ctx.retries + 1'b1;
   assign tmo_fatal    = (retries_next > RETRY_W'(retry_limit));
   assign stalls_next  = ctx.stalls + 1'b1;
@@ -188,15 +197,17 @@ module nv_pipeline_s2
   psn_t       cpl_candidate;
   psn_t       cpl_high;
 
-  assign rx_offset     = rx_data.psn_low - rx_data.rcv_nxt[8:0];
-  assign rx_placed     = rx_accepted || (rx_data.outcome == RXO_LENGTH_ERROR);
-  assign rx_above      = rx_placed && !rx_offset[8] && (rx_offset != '0);
-  assign rx_candidate  = rx_above ? rx_data.rcv_nxt + PSN_W'(rx_offset) : rx_data.rcv_nxt - 1'b1;
-  assign rx_high       = (ctx.high_valid && psn_lt(rx_candidate, ctx.rcv_high)) ?
-      ctx.rcv_high : rx_candidate;
+  assign rx_offset = rx_data.psn_low - rx_data.rcv_nxt[8:0];
+  assign rx_placed = rx_accepted || (rx_data.outcome == RXO_LENGTH_ERROR);
+  assign rx_above = rx_placed && !rx_offset[8] && (rx_offset != '0);
+  assign rx_candidate = rx_above ? rx_data.rcv_nxt + PSN_W'(rx_offset) : rx_data.rcv_nxt - 1'b1;
+  assign rx_high = (ctx.high_valid && psn_lt(
+      rx_candidate, ctx.rcv_high
+  )) ? ctx.rcv_high : rx_candidate;
   assign cpl_candidate = rx_complete.rcv_nxt - 1'b1;
-  assign cpl_high      = (ctx.high_valid && psn_lt(cpl_candidate, ctx.rcv_high)) ?
-      ctx.rcv_high : cpl_candidate;
+  assign cpl_high = (ctx.high_valid && psn_lt(
+      cpl_candidate, ctx.rcv_high
+  )) ? ctx.rcv_high : cpl_candidate;
 
   // UNUSED FIELDS
   logic unused_fields;
@@ -209,18 +220,25 @@ module nv_pipeline_s2
   nv_pp_s3_t next;
 
   always_comb begin
-    next            = '0;
-    next.qpn        = in_ev.qpn;
-    next.last       = in_last;
-    next.ctx        = ctx;
-    next.ctx_we     = 1'b1;
-    next.hole_upper = cap_offset(flight);
-    next.rec_off    = cap_offset(rec_gap);
-    next.burst_off  = cap_offset(burst_gap);
-    next.high_off   = high_off;
-    next.walk_count = conf_count[STEP_W-1:0];
-    next.walk_flags = walk_flags;
-    next.walk_zeros = walk_zeros;
+    next                       = '0;
+    next.qpn                   = in_ev.qpn;
+    next.last                  = in_last;
+    next.ctx                   = ctx;
+    next.ctx_we                = 1'b1;
+    next.hole_upper            = cap_offset(flight);
+    next.rec_off               = cap_offset(rec_gap);
+    next.burst_off             = cap_offset(burst_gap);
+    next.high_off              = high_off;
+    next.walk_count            = conf_count[STEP_W-1:0];
+    next.walk_flags            = walk_flags;
+    next.walk_zeros            = walk_zeros;
+
+    next.held.kept.retries     = ctx.retries;
+    next.held.kept.stalls      = ctx.stalls;
+    next.held.kept.rto         = ctx.rto;
+    next.held.kept.rec_valid   = ctx.rec_valid;
+    next.held.kept.burst_valid = ctx.burst_valid;
+    next.held.kept.burst_psn   = ctx.burst_psn;
 
     if (in_ev.kind != EV_QP_CMD && !ready) begin
       next.ctx_we        = 1'b0;
@@ -250,6 +268,7 @@ module nv_pipeline_s2
             next.ctx.rto         = timeout_base;
             next.ctx.ack_count   = '0;
             next.ctx.high_valid  = 1'b0;
+            next.ctx.tx_quiet    = 1'b0;
             next.gi.op           = GI_OPEN;
             next.gi.psn_a        = qp_cmd.snd_psn;
             next.cr.kind         = CR_OPEN_DONE;
@@ -281,6 +300,9 @@ module nv_pipeline_s2
           end else begin
             next.ctx.snd_end  = post_end;
             next.ctx.msn_next = ctx.msn_next + 1'b1;
+            // A post that starts the timer lets the first expiry act, so a lone message is
+            // resent one timeout after its post.
+            next.ctx.tx_quiet = !ctx.timer_on;
             next.post_limit   = 1'b1;
             next.gi.valid     = 1'b1;
             next.gi.op        = GI_POST;
@@ -327,6 +349,8 @@ module nv_pipeline_s2
             if (unconf_after && progress) begin
               next.ctx.gen      = gen_next;
               next.ctx.timer_on = 1'b1;
+              next.ctx.tx_quiet = ack_quiet;
+              next.held.quiet   = 1'b1;
               next.tc.valid     = 1'b1;
               next.tc.op        = TC_START;
             end else if (!unconf_after && ctx.timer_on) begin
@@ -344,14 +368,21 @@ module nv_pipeline_s2
             next.ctx_we            = 1'b0;
             next.cnt.stale_timeout = 1'b1;
           end else begin
-            next.ctx.gen     = gen_next;
-            next.tc.valid    = 1'b1;
-            next.tc.op       = TC_START;
-            // New data still waiting in the generator only restarts the timer:
-            // the QP's ACKs then wait behind other QPs' packets, late, not lost.
+            next.ctx.gen      = gen_next;
+            next.ctx.tx_quiet = issued_all;
+            next.held.quiet   = 1'b1;
+            next.tc.valid     = 1'b1;
+            next.tc.op        = TC_START;
+            // A timeout acts only when the QP's last packet left the generator before this
+            // timer period began. Otherwise the timer restarts, because the QP's packets and
+            // ACKs are waiting behind other QPs' traffic, late, not lost. S4 turns an action
+            // back into a restart when the generator still holds returned data of the QP.
             if (!tmo_waiting) begin
-              next.cnt.timeout = 1'b1;
-              next.ctx.retries = retries_next;
+              next.held.quiet   = 1'b0;
+              next.held.act     = tmo_flight;
+              next.ctx.tx_quiet = 1'b1;
+              next.cnt.timeout  = 1'b1;
+              next.ctx.retries  = retries_next;
               if (tmo_fatal) begin
                 next.ctx.state    = QP_FAILED;
                 next.ctx.timer_on = 1'b0;

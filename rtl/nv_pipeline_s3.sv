@@ -153,6 +153,7 @@ module nv_pipeline_s3
     next.tc     = in.tc;
     next.cr     = in.cr;
     next.cnt    = in.cnt;
+    next.held   = in.held;
     if (in.gi.op == GI_UPDATE) begin
       next.gi.mask = resend;
     end

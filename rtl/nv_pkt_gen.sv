@@ -32,6 +32,10 @@ module nv_pkt_gen
     input  qpn_t txn_rd_qpn,
     output psn_t txn_rd_psn,
 
+    // Returned new data of one QP not yet sent, answered one cycle later
+    input  qpn_t held_qpn,
+    output logic held,
+
     // AXI read channels
     output logic ar_valid,
     input  logic ar_ready,
@@ -225,6 +229,8 @@ module nv_pkt_gen
       .flush_mark_qpn   (flush_mark_qpn),
       .flush_done_valid (flush_done_valid),
       .flush_done_qpn   (flush_done_qpn),
+      .held_qpn         (held_qpn),
+      .held             (held),
       .ar_valid         (ar_valid),
       .ar_ready         (ar_ready),
       .ar               (ar),

@@ -168,19 +168,19 @@ module nv_pkt_gen_frame
   );
 
   // RESEND CHUNKS IN ISSUE ORDER
-  logic        retx_valid;
-  nv_pg_desc_t retx_head;
-  read_id_t    retx_cursor;
-  logic        retx_pop;
-  nv_pg_pkt_t  retx_pkt;
-  logic [ 1:0] retx_age;
-  logic        retx_ready;
-  logic        retx_take;
-  logic        retx_skip;
-  logic        retx_done;
-  logic        retx_err;
-  logic        data_done;
-  logic        data_err;
+  logic              retx_valid;
+  nv_pg_desc_t       retx_head;
+  read_id_t          retx_cursor;
+  logic              retx_pop;
+  nv_pg_pkt_t        retx_pkt;
+  logic        [1:0] retx_age;
+  logic              retx_ready;
+  logic              retx_take;
+  logic              retx_skip;
+  logic              retx_done;
+  logic              retx_err;
+  logic              data_done;
+  logic              data_err;
 
   nv_pkt_gen_ramq #(
       .T    (nv_pg_desc_t),
@@ -252,29 +252,27 @@ module nv_pkt_gen_frame
     end
   end
 
-  assign ack_take           = en && boundary && ack_valid;
-  assign retx_ready         = retx_valid && (retx_age == 2'(AGE_READY)) && retx_done && !retx_err;
-  assign data_ready         = desc_valid && (data_age == 2'(AGE_READY)) && data_done && !data_err;
-  assign retx_take          = en && boundary && !ack_valid && retx_ready;
-  assign data_take          = en && boundary && !ack_valid && !retx_ready && data_ready;
-  assign next_pkt           = ack_valid ? ack_pkt : (retx_ready ? retx_pkt : data_pkt);
+  assign ack_take = en && boundary && ack_valid;
+  assign retx_ready = retx_valid && (retx_age == 2'(AGE_READY)) && retx_done && !retx_err;
+  assign data_ready = desc_valid && (data_age == 2'(AGE_READY)) && data_done && !data_err;
+  assign retx_take = en && boundary && !ack_valid && retx_ready;
+  assign data_take = en && boundary && !ack_valid && !retx_ready && data_ready;
+  assign next_pkt = ack_valid ? ack_pkt : (retx_ready ? retx_pkt : data_pkt);
 
-  assign em_frees_data      = en && f0_last && em.free_chunk && (em.kind == PK_DATA);
-  assign em_frees_retx      = en && f0_last && em.free_chunk && (em.kind == PK_RETX);
+  assign em_frees_data = en && f0_last && em.free_chunk && (em.kind == PK_DATA);
+  assign em_frees_retx = en && f0_last && em.free_chunk && (em.kind == PK_RETX);
   assign em_holds_data_free = em_active && em.free_chunk && (em.kind == PK_DATA);
 
   // A chunk with a read error leaves staging unsent, in its turn.
-  assign data_skip          = desc_valid && (data_age != '0) && data_done && data_err &&
-      !em_holds_data_free;
-  assign retx_skip          = retx_valid && (retx_age != '0) && retx_done && retx_err &&
-      !em_frees_retx;
+  assign data_skip = desc_valid && (data_age != '0) && data_done && data_err && !em_holds_data_free;
+  assign retx_skip = retx_valid && (retx_age != '0) && retx_done && retx_err && !em_frees_retx;
 
-  assign desc_pop           = data_skip || (data_take && data_pkt.free_chunk);
-  assign retx_pop           = retx_skip || retx_take;
-  assign data_free          = em_frees_data || data_skip;
-  assign data_free_id       = data_skip ? cursor_id : em.id;
-  assign retx_free          = em_frees_retx || retx_skip;
-  assign retx_free_id       = retx_skip ? retx_cursor : em.id;
+  assign desc_pop = data_skip || (data_take && data_pkt.free_chunk);
+  assign retx_pop = retx_skip || retx_take;
+  assign data_free = em_frees_data || data_skip;
+  assign data_free_id = data_skip ? cursor_id : em.id;
+  assign retx_free = em_frees_retx || retx_skip;
+  assign retx_free_id = retx_skip ? retx_cursor : em.id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

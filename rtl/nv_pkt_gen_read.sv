@@ -40,6 +40,10 @@ module nv_pkt_gen_read
     output logic         flush_done_valid,
     output qpn_t         flush_done_qpn,
 
+    // Returned new-data chunks of one QP not yet sent, answered one cycle later
+    input  qpn_t held_qpn,
+    output logic held,
+
     // AXI read channels
     output logic ar_valid,
     input  logic ar_ready,
@@ -61,7 +65,7 @@ module nv_pkt_gen_read
     input  logic               retx_free,
     input  read_id_t           retx_free_id,
     input  logic               pkt_start,
-    input  logic                 pkt_sent,
+    input  logic               pkt_sent,
 
     // Errors and fence
     output logic     dma_err_valid,
@@ -201,14 +205,14 @@ module nv_pkt_gen_read
   end
 
   // PER-ID STATE
-  qpn_t                 id_qpn     [NID];
-  line_cnt_t            id_lines   [NID];
-  line_cnt_t            id_count   [NID];
-  logic      [NID-1:0]  id_busy;
-  logic      [NID-1:0]  id_err_seen;
-  logic      [NID-1:0]  id_fenced;
-  logic      [NID-1:0]  freed;
-  logic      [NID-1:0]  committing;
+  qpn_t                id_qpn      [NID];
+  line_cnt_t           id_lines    [NID];
+  line_cnt_t           id_count    [NID];
+  logic      [NID-1:0] id_busy;
+  logic      [NID-1:0] id_err_seen;
+  logic      [NID-1:0] id_fenced;
+  logic      [NID-1:0] freed;
+  logic      [NID-1:0] committing;
 
   always_comb begin
     freed      = '0;
@@ -237,8 +241,7 @@ module nv_pkt_gen_read
   assign r_take = r_valid && r_ready;
   assign r_data_id = (int'(r.id) < NDATA);
   // Both halves stay inside the table, whatever ID arrives.
-  assign r_idx     = r_data_id ? idx_t'(r.id) :
-      idx_t'(NDATA + int'(rs_t'(r.id - AXI_ID_RETX_BASE)));
+  assign r_idx = r_data_id ? idx_t'(r.id) : idx_t'(NDATA + int'(rs_t'(r.id - AXI_ID_RETX_BASE)));
   assign r_error = (r.resp != AXI_OKAY);
 
   // State of the returning ID, selected with constant indices
@@ -333,6 +336,27 @@ module nv_pkt_gen_read
   end
 
   assign fence_done = (id_fenced == '0);
+
+  // NEW DATA HELD FOR ONE QP
+  // A chunk counts once its read data has fully returned and until the framer frees its ID,
+  // which is at most the framer's depth in beats before its last beat reaches the TX port.
+  // A chunk still being read is left out, so that a QP reaches its retry limit while its reads
+  // are in flight. Resends are left out because they go ahead of new data.
+  logic [NDATA-1:0] held_match;
+
+  always_comb begin
+    for (int idx = 0; idx < NDATA; idx++) begin
+      held_match[idx] = id_busy[idx] && chunk_done[idx] && (id_qpn[idx] == held_qpn);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+    end else begin
+      held <= (held_match != '0);
+    end
+  end
 
   // RETURNED DATA
   always_ff @(posedge clk or negedge rst_n) begin

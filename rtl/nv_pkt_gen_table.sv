@@ -91,14 +91,14 @@ module nv_pkt_gen_table
     msn_t               msn;
     slot_t              slot;
     mtu_log_t           mtu_log;
-    sack_t              mask;         // based at psn_a
-    logic               rebase_up;    // mask moves to higher bits
+    sack_t              mask;          // based at psn_a
+    logic               rebase_up;     // mask moves to higher bits
     logic               rebase_down;
     logic [SHIFT_W-1:0] rebase_shift;
     logic               has_id;
     read_id_t           read_id;
-    logic               fwd_t2;       // T2 holds the same QP
-    logic               fwd_wb;       // the last T2 write was the same QP
+    logic               fwd_t2;        // T2 holds the same QP
+    logic               fwd_wb;        // the last T2 write was the same QP
     logic               snoop_hit;
     nv_pg_next_t        snoop;
   } t1_t;
@@ -124,13 +124,13 @@ module nv_pkt_gen_table
   typedef struct packed {
     nv_pg_op_e   kind;
     qidx_t       qpn;
-    logic        issue;      // a chunk is expected from the locate datapath
+    logic        issue;     // a chunk is expected from the locate datapath
     logic        retx;
     logic        probe;
-    logic        killed;     // a later OPEN or FLUSH of the QP passed T2
+    logic        killed;    // a later OPEN or FLUSH of the QP passed T2
     psn_t        psn;
-    nv_pg_ctl_t  ctl;        // una follows later writes
-    nv_pg_next_t next;       // follows every earlier T7 write
+    nv_pg_ctl_t  ctl;       // una follows later writes
+    nv_pg_next_t next;      // follows every earlier T7 write
     psn_t        open_psn;
     logic        has_id;
     read_id_t    read_id;
@@ -187,7 +187,7 @@ module nv_pkt_gen_table
   logic                    retx_pop_allowed;
   logic                    turn_waiting;
   logic                    turn_due;
-  logic [             1:0] turn_wait;
+  logic        [      1:0] turn_wait;
   logic                    pop_retx;
   logic                    pop_data;
   logic                    t0_valid;
@@ -211,7 +211,7 @@ module nv_pkt_gen_table
   // issues a pending resend of its QP itself, so resends move while instructions fill T0.
   assign t1_may_fast      = t1_valid &&
       ((t1.kind == OPK_POST) || (t1.kind == OPK_UPDATE) || (t1.kind == OPK_PROBE));
-  assign retx_spare_ok    = t1_may_fast ? (int'(retx_avail) >= 2) : (int'(retx_avail) >= 1);
+  assign retx_spare_ok = t1_may_fast ? (int'(retx_avail) >= 2) : (int'(retx_avail) >= 1);
   assign retx_pop_allowed = pool_ok || retx_spare_ok;
 
   // Turn share: a turn that has waited behind table instructions for three cycles takes T0 in
@@ -223,8 +223,13 @@ module nv_pkt_gen_table
   assign instr_ready = init_done && !(instr_table_op && turn_due) &&
       ((instr.op != GI_ACK) || ack_push_ready);
   assign ack_push_valid = instr_valid && init_done && (instr.op == GI_ACK);
-  assign ack_push = '{qpn: instr.qpn, psn: instr.psn_a, high: instr.psn_b, msn: instr.msn,
-                      sack: instr.mask};
+  assign ack_push = '{
+          qpn: instr.qpn,
+          psn: instr.psn_a,
+          high: instr.psn_b,
+          msn: instr.msn,
+          sack: instr.mask
+      };
   assign take_instr = instr_valid && instr_ready && instr_table_op;
 
   assign pop_retx = init_done && !take_instr && retx_ring_valid && retx_pop_allowed;
@@ -262,8 +267,8 @@ module nv_pkt_gen_table
   assign t7_waddr = sweeping ? sweep_addr : t7_qpn;
 
   // A POST writes one lane, and the others are written back as T1 found them.
-  state_t                  state_wdata;
-  state_t                  state_rdata;
+  state_t state_wdata;
+  state_t state_rdata;
 
   always_comb begin
     state_wdata.ctl  = t2.ctl;
@@ -411,12 +416,12 @@ module nv_pkt_gen_table
   // T1 KEPT MASK
   // Advance of una over psn_c. Each source of the forwarded una has its own subtract, and the
   // source is selected after the compare to keep the forwarding mux out of the subtract.
-  psn_t               advance_t2;
-  psn_t               advance_wb;
-  psn_t               advance_read;
-  logic               kept_any;
-  logic [SHIFT_W-1:0] kept_shift;
-  sack_t              kept_mask;
+  psn_t                advance_t2;
+  psn_t                advance_wb;
+  psn_t                advance_read;
+  logic                kept_any;
+  logic  [SHIFT_W-1:0] kept_shift;
+  sack_t               kept_mask;
 
   assign advance_t2   = t1.psn_c - t2.ctl.una;
   assign advance_wb   = t1.psn_c - wb_ctl.una;
@@ -604,18 +609,18 @@ module nv_pkt_gen_table
   shadow_t t3_in;
 
   always_comb begin
-    t3_in.kind      = t2.kind;
-    t3_in.qpn       = t2.qpn;
-    t3_in.issue     = t2.data_issue || t2.pick;
-    t3_in.retx      = t2.pick;
-    t3_in.probe     = t2.pick_probe;
-    t3_in.killed    = 1'b0;
-    t3_in.psn       = t2_psn;
-    t3_in.ctl       = t2.ctl;
-    t3_in.next      = (t7_write && (t7_qpn == t2.qpn)) ? t7_next : t2.next;
-    t3_in.open_psn  = t2.open_psn;
-    t3_in.has_id    = t2.has_id;
-    t3_in.read_id   = t2.read_id;
+    t3_in.kind     = t2.kind;
+    t3_in.qpn      = t2.qpn;
+    t3_in.issue    = t2.data_issue || t2.pick;
+    t3_in.retx     = t2.pick;
+    t3_in.probe    = t2.pick_probe;
+    t3_in.killed   = 1'b0;
+    t3_in.psn      = t2_psn;
+    t3_in.ctl      = t2.ctl;
+    t3_in.next     = (t7_write && (t7_qpn == t2.qpn)) ? t7_next : t2.next;
+    t3_in.open_psn = t2.open_psn;
+    t3_in.has_id   = t2.has_id;
+    t3_in.read_id  = t2.read_id;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -716,31 +721,31 @@ module nv_pkt_gen_table
   );
 
   // Chunk lines
-  assign line_sum_low      = {1'b0, loc_addr[LINE_LOG-1:0]} + (LINE_LOG + 1)'(LINE_BYTES - 1);
-  assign line_span         = (PKT_LEN_W + 1)'(loc_bytes) + (PKT_LEN_W + 1)'(line_sum_low);
-  assign lines_total       = (loc_bytes == '0) ? '0 : line_cnt_t'(line_span >> LINE_LOG);
-  assign lines_to_page     = line_cnt_t'(PAGE_LINES) - line_cnt_t'(loc_addr[PAGE_LOG-1:LINE_LOG]);
+  assign line_sum_low     = {1'b0, loc_addr[LINE_LOG-1:0]} + (LINE_LOG + 1)'(LINE_BYTES - 1);
+  assign line_span        = (PKT_LEN_W + 1)'(loc_bytes) + (PKT_LEN_W + 1)'(line_sum_low);
+  assign lines_total      = (loc_bytes == '0) ? '0 : line_cnt_t'(line_span >> LINE_LOG);
+  assign lines_to_page    = line_cnt_t'(PAGE_LINES) - line_cnt_t'(loc_addr[PAGE_LOG-1:LINE_LOG]);
 
-  assign commit_valid      = data_ok || retx_ok;
-  assign commit.retx       = !data_ok;
-  assign commit.id         = s7.read_id;
-  assign commit.qpn        = qpn_t'(s7.qpn);
-  assign commit.psn        = s7.psn;
-  assign commit.msn        = loc_msn;
-  assign commit.offset     = loc_offset;
-  assign commit.msg_len    = loc_msg_len;
-  assign commit.mtu_log    = s7.ctl.mtu_log;
-  assign commit.npkts      = loc_npkts;
-  assign commit.align      = loc_addr[LINE_LOG-1:0];
-  assign commit.line_addr  = loc_addr[ADDR_W-1:LINE_LOG];
-  assign commit.split      = loc_split;
-  assign commit.lines1     = loc_split ? lines_to_page : lines_total;
-  assign commit.lines      = lines_total;
+  assign commit_valid     = data_ok || retx_ok;
+  assign commit.retx      = !data_ok;
+  assign commit.id        = s7.read_id;
+  assign commit.qpn       = qpn_t'(s7.qpn);
+  assign commit.psn       = s7.psn;
+  assign commit.msn       = loc_msn;
+  assign commit.offset    = loc_offset;
+  assign commit.msg_len   = loc_msg_len;
+  assign commit.mtu_log   = s7.ctl.mtu_log;
+  assign commit.npkts     = loc_npkts;
+  assign commit.align     = loc_addr[LINE_LOG-1:0];
+  assign commit.line_addr = loc_addr[ADDR_W-1:LINE_LOG];
+  assign commit.split     = loc_split;
+  assign commit.lines1    = loc_split ? lines_to_page : lines_total;
+  assign commit.lines     = lines_total;
 
-  assign id_release        = s7_valid && s7.has_id && !commit_valid;
-  assign id_release_slot   = s7.read_id;
-  assign flush_mark_valid  = s7_valid && (s7.kind == OPK_FLUSH);
-  assign flush_mark_qpn    = qpn_t'(s7.qpn);
+  assign id_release       = s7_valid && s7.has_id && !commit_valid;
+  assign id_release_slot  = s7.read_id;
+  assign flush_mark_valid = s7_valid && (s7.kind == OPK_FLUSH);
+  assign flush_mark_qpn   = qpn_t'(s7.qpn);
 
 `ifndef SYNTHESIS
   a_instr_stable :

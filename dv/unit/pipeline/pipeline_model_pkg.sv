@@ -35,6 +35,7 @@ package pipeline_model_pkg;
     int        rto;
     gen_t      gen;
     bit        timer_on;
+    bit        tx_quiet;
     int        ack_count;
     bit        rcv_high_valid;
     psn_t      rcv_high;
@@ -76,6 +77,9 @@ package pipeline_model_pkg;
     COV_ALL_CONFIRMED,
     COV_TMO_STALE,
     COV_TMO_WAIT,
+    COV_TMO_HELD,
+    COV_TMO_SENT_LATE,
+    COV_ACK_QUIET,
     COV_TMO_RESEND,
     COV_TMO_TAIL,
     COV_TMO_GO_BACK,
@@ -224,6 +228,7 @@ package pipeline_model_pkg;
       q.rto = timeout_base;
       q.ack_count = 0;
       q.rcv_high_valid = 0;
+      q.tx_quiet = 0;
       o.gi_valid = 1;
       o.gi.op = GI_OPEN;
       o.gi.psn_a = cmd.snd_psn;
@@ -280,6 +285,7 @@ package pipeline_model_pkg;
     q.msn_next = q.msn_next + 1;
     q.sq_next = q.sq_next + 1;
     q.snd_nxt = grant(q);
+    q.tx_quiet = !q.timer_on;
     if (q.snd_nxt != q.snd_end) cov[COV_POST_CAPPED]++;
     o.gi.psn_b = q.snd_nxt;
     if (!q.timer_on) begin
@@ -289,7 +295,8 @@ package pipeline_model_pkg;
   endfunction
 
   // ACK
-  function automatic void do_ack(inout m_qp_t q, inout m_out_t o, input nv_ev_rx_ack_t ack);
+  function automatic void do_ack(inout m_qp_t q, inout m_out_t o, input nv_ev_rx_ack_t ack,
+                                 input psn_t tx_next, input bit held);
     int          adv;
     int          done;
     int          pend;
@@ -406,33 +413,45 @@ package pipeline_model_pkg;
       send_update(q, o, mask);
     end
 
-    // Timer
+    // Timer: a restart records whether everything granted has left the generator
     if (q.msn_una != q.msn_next) begin
-      if (progress) set_timer(q, o, TC_START);
+      if (progress) begin
+        q.tx_quiet = (tx_next == old_grant) && !held && (q.snd_nxt == old_grant);
+        if (q.tx_quiet) cov[COV_ACK_QUIET]++;
+        set_timer(q, o, TC_START);
+      end
     end else begin
       if (q.timer_on) begin
         set_timer(q, o, TC_CANCEL);
         cov[COV_ALL_CONFIRMED]++;
       end
     end
+    // Resends leave during the running period
+    if (mask != 0) q.tx_quiet = 0;
   endfunction
 
   // TIMEOUT
   function automatic void do_timeout(inout m_qp_t q, inout m_out_t o, input nv_ev_timeout_t tmo,
-                                     input psn_t tx_next);
+                                     input psn_t tx_next, input bit held);
     bit [63:0] mask;
+    bit        sent_all;
     if (tmo.gen != q.gen || !q.timer_on) begin
       o.cnt[CNT_PP_STALE_TIMEOUT] = 1;
       cov[COV_TMO_STALE]++;
       return;
     end
+    sent_all = (tx_next == q.snd_nxt) && !held;
     if (q.snd_una != q.snd_nxt) begin
-      // New data still queued in the generator: restart only
-      if (tx_next != q.snd_nxt) begin
+      // Data not yet sent, or sent during this period: restart only
+      if (!(sent_all && q.tx_quiet)) begin
+        if (tx_next != q.snd_nxt) cov[COV_TMO_WAIT]++;
+        else if (!q.tx_quiet) cov[COV_TMO_SENT_LATE]++;
+        else cov[COV_TMO_HELD]++;
+        q.tx_quiet = sent_all;
         set_timer(q, o, TC_START);
-        cov[COV_TMO_WAIT]++;
         return;
       end
+      q.tx_quiet = 1;
       o.cnt[CNT_PP_TIMEOUTS] = 1;
       q.retries++;
       if (q.retries > retry_limit) begin
@@ -471,6 +490,7 @@ package pipeline_model_pkg;
       o.cnt[CNT_PP_RETX_REQ] = 1;
       set_timer(q, o, TC_START);
     end else if (q.msn_una != q.msn_next) begin
+      q.tx_quiet = 1;
       o.cnt[CNT_PP_TIMEOUTS] = 1;
       q.retries++;
       if (q.retries > retry_limit) begin
@@ -516,7 +536,7 @@ package pipeline_model_pkg;
   endfunction
 
   // One event through the rules
-  function automatic m_out_t m_step(nv_event_t ev, psn_t tx_next);
+  function automatic m_out_t m_step(nv_event_t ev, psn_t tx_next, bit held);
     m_out_t o;
     m_qp_t  q;
     o = empty_out();
@@ -530,8 +550,8 @@ package pipeline_model_pkg;
     end else begin
       case (ev.kind)
         EV_SEND_WQE: do_post(q, o, ev.body.send_wqe);
-        EV_RX_ACK: do_ack(q, o, ev.body.rx_ack);
-        EV_TIMEOUT: do_timeout(q, o, ev.body.timeout, tx_next);
+        EV_RX_ACK: do_ack(q, o, ev.body.rx_ack, tx_next, held);
+        EV_TIMEOUT: do_timeout(q, o, ev.body.timeout, tx_next, held);
         EV_RX_DATA: do_rx_data(q, o, ev.body.rx_data);
         EV_RX_COMPLETE: begin
           raise_high(q, ev.body.rx_complete.rcv_nxt - 1);

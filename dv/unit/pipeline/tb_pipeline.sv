@@ -36,6 +36,8 @@ module tb_pipeline;
   logic          txn_rd_valid;
   qpn_t          txn_rd_qpn;
   psn_t          txn_rd_psn;
+  qpn_t          held_qpn;
+  logic          held;
   logic          gen_instr_valid;
   logic          gen_instr_ready;
   nv_gen_instr_t gen_instr;
@@ -63,6 +65,8 @@ module tb_pipeline;
       .txn_rd_valid   (txn_rd_valid),
       .txn_rd_qpn     (txn_rd_qpn),
       .txn_rd_psn     (txn_rd_psn),
+      .held_qpn       (held_qpn),
+      .held           (held),
       .gen_instr_valid(gen_instr_valid),
       .gen_instr_ready(gen_instr_ready),
       .gen_instr      (gen_instr),
@@ -81,6 +85,7 @@ module tb_pipeline;
   typedef struct {
     nv_event_t ev;
     psn_t      tx_next;
+    bit        held;
     int        id;
   } pending_t;
 
@@ -103,6 +108,14 @@ module tb_pipeline;
   pending_t                     pending             [     $];
   m_out_t                       dir_out             [int];
   psn_t                         txn_table           [NUM_QP];
+  bit                           held_table          [NUM_QP];
+  bit                           dir_held = 0;
+  bit                           cnt_due = 0;
+  bit                           cnt_was_due = 0;
+  nv_cnt_vec_t                  cnt_exp;
+  nv_cnt_vec_t                  cnt_was_exp;
+  qpn_t                         cnt_qpn;
+  qpn_t                         cnt_was_qpn;
   bit                           busy                [NUM_QP];
   bit                           random_on = 0;
   bit                           trace = 0;
@@ -289,7 +302,7 @@ module tb_pipeline;
     return len_t'($urandom_range(1, 20000));
   endfunction
 
-  function automatic nv_event_t rand_event(int q, output psn_t tx_next);
+  function automatic nv_event_t rand_event(int q, output psn_t tx_next, output bit held);
     m_qp_t s;
     int    r;
     int    flight;
@@ -297,6 +310,7 @@ module tb_pipeline;
     msn_t  conf;
     s = qp[q];
     tx_next = psn_t'($urandom);
+    held = ($urandom_range(0, 3) == 0);
     r = $urandom_range(0, 99);
     if (s.state == M_NOT_READY && r < 85) begin
       return ev_open(
@@ -329,6 +343,9 @@ module tb_pipeline;
       else if (pick < 92)
         conf = s.msn_una + msn_t'($urandom_range(0, int'(msn_t'(s.msn_next - s.msn_una))));
       else conf = msn_t'($urandom);
+      pick = $urandom_range(0, 99);
+      if (pick < 60) tx_next = s.snd_nxt;
+      else tx_next = s.snd_una + psn_t'($urandom_range(0, flight));
       pick = $urandom_range(0, 99);
       if (pick < 40) return ev_ack(q, cum, conf, rand_sack(int'(psn_t'(s.snd_nxt - cum)) - 1));
       return ev_ack_high(q, cum, conf, rand_sack(int'(psn_t'(s.snd_nxt - cum)) - 1),
@@ -379,13 +396,17 @@ module tb_pipeline;
     return 0;
   endfunction
 
-  task automatic present(input nv_event_t e, input psn_t tx_next, input bit last, input int id);
+  task automatic present(input nv_event_t e, input psn_t tx_next, input bit held, input bit last,
+                         input int id);
     m_out_t   o;
     ret_exp_t r;
     int       q;
     q = int'(e.qpn);
-    if (e.kind == EV_TIMEOUT) txn_table[q] = tx_next;
-    o = m_step(e, tx_next);
+    if (e.kind == EV_TIMEOUT || e.kind == EV_RX_ACK) begin
+      txn_table[q]  = tx_next;
+      held_table[q] = held;
+    end
+    o = m_step(e, tx_next, held);
     if (!m_timer_consistent(q)) fail($sformatf("model: timer state of QP %0d inconsistent", q));
     if (o.gi_valid) exp_gi.push_back(o.gi);
     if (o.tc_valid) exp_tc.push_back(o.tc);
@@ -397,8 +418,8 @@ module tb_pipeline;
     exp_ret.push_back(r);
     if (id >= 0) dir_out[id] = o;
     if (trace) begin
-      $display("%0d present %s QP %0d body %h tx_next %h", cycle, e.kind.name(), e.qpn, e.body,
-               tx_next);
+      $display("%0d present %s QP %0d body %h tx_next %h held %0d", cycle, e.kind.name(), e.qpn,
+               e.body, tx_next, held);
       $display("    gi %0d %s a %h b %h c %h mask %h msn %0d slot %0d", o.gi_valid, o.gi.op.name(),
                o.gi.psn_a, o.gi.psn_b, o.gi.psn_c, o.gi.mask, o.gi.msn, o.gi.slot);
       $display("    tc %0d %s gen %0d delay %0d cr %0d %s upto %0d lenerr %h cnt %h", o.tc_valid,
@@ -441,15 +462,26 @@ module tb_pipeline;
                  r.due
                  ));
           end
-          if (cnt_inc != r.cnt) begin
-            fail($sformatf("counters %h, expected %h (QP %0d)", cnt_inc, r.cnt, ret_qpn));
-          end
+          cnt_due   = 1'b1;
+          cnt_exp   = r.cnt;
+          cnt_qpn   = ret_qpn;
           busy[int'(ret_qpn)] = 0;
           last_ret_cycle[int'(ret_qpn)] = cycle;
+        end
+      end
+
+      // Counter pulses, registered one cycle after the return
+      if (cnt_was_due) begin
+        if (cnt_inc != cnt_was_exp) begin
+          fail($sformatf("counters %h, expected %h (QP %0d)", cnt_inc, cnt_was_exp, cnt_was_qpn));
         end
       end else if (cnt_inc != '0) begin
         fail("counter pulse without an event");
       end
+      cnt_was_due = cnt_due;
+      cnt_was_exp = cnt_exp;
+      cnt_was_qpn = cnt_qpn;
+      cnt_due     = 1'b0;
 
       // Output entries
       if (gen_instr_valid && gen_instr_ready) begin
@@ -501,7 +533,7 @@ module tb_pipeline;
         end
       end
 
-      // tx_next read, answered one cycle later from the table
+      // tx_next read for every event, answered one cycle later from the table
       if (txn_exp.valid != txn_rd_valid || (txn_rd_valid && txn_exp.qpn != txn_rd_qpn)) begin
         fail($sformatf(
              "tx_next read %0d QP %0d, expected %0d QP %0d",
@@ -512,6 +544,10 @@ module tb_pipeline;
              ));
       end
       txn_rd_psn <= txn_rd_valid ? txn_table[int'(txn_rd_qpn)] : psn_t'($urandom);
+
+      // Held data, answered one cycle later for whatever QP is asked
+      if (!$isunknown(held_qpn) && (int'(held_qpn) < NUM_QP)) held <= held_table[int'(held_qpn)];
+      else held <= 1'($urandom);
 
       if (!init_done && disp_ok) fail("disp_ok before init_done");
       if (!disp_ok) disp_low_cycles++;
@@ -543,9 +579,9 @@ module tb_pipeline;
         if (pick >= 0) begin
           pending_t p;
           p = pending[pick];
-          present(p.ev, p.tx_next, !qp_pending_after(pick, p.ev.qpn), p.id);
+          present(p.ev, p.tx_next, p.held, !qp_pending_after(pick, p.ev.qpn), p.id);
           pending.delete(pick);
-          txn_exp <= '{valid: p.ev.kind == EV_TIMEOUT, qpn: p.ev.qpn};
+          txn_exp <= '{valid: 1'b1, qpn: p.ev.qpn};
         end else if (random_on && random_left > 0) begin
           int start;
           start = $urandom_range(0, RANDOM_QPS - 1);
@@ -555,9 +591,10 @@ module tb_pipeline;
             if (!busy[q]) begin
               nv_event_t e;
               psn_t      t;
-              e = rand_event(q, t);
-              present(e, t, 1'($urandom_range(0, 1)), -1);
-              txn_exp <= '{valid: e.kind == EV_TIMEOUT, qpn: e.qpn};
+              bit        h;
+              e = rand_event(q, t, h);
+              present(e, t, h, 1'($urandom_range(0, 1)), -1);
+              txn_exp <= '{valid: 1'b1, qpn: e.qpn};
               random_left--;
               break;
             end
@@ -571,7 +608,7 @@ module tb_pipeline;
   task automatic send(input nv_event_t e, input psn_t tx_next, output m_out_t o);
     int id;
     id = next_id++;
-    pending.push_back('{ev: e, tx_next: tx_next, id: id});
+    pending.push_back('{ev: e, tx_next: tx_next, held: dir_held, id: id});
     while (!dir_out.exists(id)) @(posedge clk);
     o = dir_out[id];
     dir_out.delete(id);
@@ -703,6 +740,14 @@ module tb_pipeline;
     drain();
   endtask
 
+  // Everything sent, but not before the period began: the timeout only restarts
+  task automatic sent_late(input int q, input psn_t tx_next, input string what);
+    m_out_t o;
+    send(ev_timeout(q, qp[q].gen), tx_next, o);
+    check(!o.cnt[CNT_PP_TIMEOUTS] && !o.gi_valid, what);
+    check_start(o, qp[q].rto, {what, ": restart with the same rto"});
+  endtask
+
   task automatic test_timeouts();
     m_out_t o;
     localparam int Q = 22;
@@ -722,6 +767,10 @@ module tb_pipeline;
     send(ev_timeout(Q, g), 24'hFFFFF5, o);
     check(!o.cnt[CNT_PP_TIMEOUTS] && !o.gi_valid, "new data still queued: restart only");
     check_start(o, 128, "restart with the same rto while data is queued");
+    dir_held = 1;
+    sent_late(Q, 24'h00000C, "every PSN issued, a chunk still held");
+    dir_held = 0;
+    sent_late(Q, 24'h00000C, "last chunk sent during the period");
     g = qp[Q].gen;
     send(ev_timeout(Q, g), 24'h00000C, o);
     check(o.gi_valid && o.gi.op == GI_PROBE && o.gi.psn_a == 24'h00000B && o.cnt[CNT_PP_RETX_REQ],
@@ -788,6 +837,21 @@ module tb_pipeline;
     send(ev_ack(Q, 24'h800000, 1, 0), 0, o);
     check(!o.gi_valid && o.cr_valid && o.cr.upto_idx == 1 && o.tc.op == TC_CANCEL,
           "count-only ACK completes and cancels");
+    drain();
+
+    // An ACK that finds every PSN sent begins a quiet period, and resends it draws end it
+    send(ev_open(Q, 24'h003000, 8), 0, o);
+    send(ev_post(Q, 0, 10 * 256), 0, o);
+    send(ev_ack(Q, 24'h003002, 0, 0), 24'h00300A, o);
+    check(qp[Q].tx_quiet, "ACK with every PSN sent");
+    g = qp[Q].gen;
+    send(ev_timeout(Q, g), 24'h00300A, o);
+    check(o.cnt[CNT_PP_TIMEOUTS] && o.gi_valid && o.gi.op == GI_PROBE && o.gi.psn_a == 24'h003009,
+          "quiet since the ACK: the timeout acts");
+    send(ev_ack_high(Q, 24'h003003, 0, 64'b0, 24'h003009), 24'h00300A, o);
+    check(o.gi_valid && o.gi.mask != '0, "burst resends after the probe");
+    sent_late(Q, 24'h00300A, "resends drawn by the ACK leave in the period");
+    send(ev_flush(Q), 0, o);
     drain();
 
     // Retry limit (7): the eighth timeout without progress fails the QP
@@ -899,6 +963,7 @@ module tb_pipeline;
     m_reset();
     for (int q = 0; q < NUM_QP; q++) begin
       txn_table[q] = '0;
+      held_table[q] = 0;
       busy[q] = 0;
       last_ret_cycle[q] = -10;
     end
@@ -917,6 +982,7 @@ module tb_pipeline;
     tmr_cmd_ready = 1;
     cq_req_ready = 1;
     txn_rd_psn = '0;
+    held = 1'b0;
     txn_exp = '0;
     stall_left = '{0, 0, 0};
     repeat (3) @(posedge clk);

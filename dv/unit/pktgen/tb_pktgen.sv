@@ -59,6 +59,8 @@ module tb_pktgen;
   logic                       txn_rd_valid;
   qpn_t                       txn_rd_qpn;
   psn_t                       txn_rd_psn;
+  qpn_t                       held_qpn;
+  logic                       held;
   logic                       ar_valid;
   logic                       ar_ready;
   nv_axi_a_t                  ar;
@@ -97,6 +99,8 @@ module tb_pktgen;
       .txn_rd_valid    (txn_rd_valid),
       .txn_rd_qpn      (txn_rd_qpn),
       .txn_rd_psn      (txn_rd_psn),
+      .held_qpn        (held_qpn),
+      .held            (held),
       .ar_valid        (ar_valid),
       .ar_ready        (ar_ready),
       .ar              (ar),
@@ -581,8 +585,8 @@ module tb_pktgen;
 
   // UPDATE with una moved to una_new and a resend mask at base; bits below una_new are dropped
   // silently by the generator, and the model expects the others.
-  task automatic update(input int idx, input int unsigned una_new, input int unsigned base,
-                        input logic [63:0] mask);
+  function automatic nv_gen_instr_t update_instr(input int idx, input int unsigned una_new,
+                                                input int unsigned base, input logic [63:0] mask);
     nv_gen_instr_t x;
     q_una[idx]   = una_new;
     q_limit[idx] = new_limit(idx, una_new);
@@ -600,7 +604,12 @@ module tb_pktgen;
     x.psn_b = psn_t'(q_limit[idx]);
     x.psn_c = psn_t'(una_new);
     x.mask  = mask;
-    send(x);
+    return x;
+  endfunction
+
+  task automatic update(input int idx, input int unsigned una_new, input int unsigned base,
+                        input logic [63:0] mask);
+    send(update_instr(idx, una_new, base, mask));
   endtask
 
   // Nearest outstanding resend at or above una
@@ -968,11 +977,26 @@ module tb_pktgen;
   end
 
   // tx_next READ PORT: the answer lies between what has left and the grant
+  // Held data is asked for the same QP. Chunks still being read are not held, so the answer is
+  // checked only after reads have been idle for READ_QUIET cycles, and the check is dropped if a
+  // read starts before it ends. A QP answered without held chunks must then have every new PSN
+  // below the answer on the wire within the framer's depth, counted in cycles with TX ready.
+  localparam int HELD_SLACK = 8;
+  localparam int READ_QUIET = 8;
+
   bit          txn_pending = 1'b0;
   bit          txn_asked = 1'b0;
   int          txn_idx;
   int unsigned txn_low;
   int unsigned txn_high;
+  bit          held_watch = 1'b0;
+  int          held_idx;
+  int unsigned held_psn;
+  int          held_ready;
+  int          held_checked = 0;
+  int          held_seen = 0;
+  int          held_skipped = 0;
+  longint      read_busy_cycle = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -980,6 +1004,8 @@ module tb_pktgen;
       txn_pending = 1'b0;
       txn_asked   = 1'b0;
     end else begin
+      if (ar_valid || (outstanding_ars != 0)) read_busy_cycle = cycle;
+
       // The request is sampled at the first edge and answered in the cycle after it.
       if (txn_pending) begin
         if (q_open[txn_idx] && !q_flushing[txn_idx] && (pbefore(
@@ -990,6 +1016,29 @@ module tb_pktgen;
           $error("tx_next of QP %0d is %06h, outside [%06h, %06h]", q_qpn[txn_idx], txn_rd_psn,
                  txn_low, txn_high);
           errors++;
+        end
+        if (held) held_seen++;
+        else if (cycle - read_busy_cycle <= READ_QUIET) held_skipped++;
+        else if (!held_watch && q_open[txn_idx] && !q_flushing[txn_idx]) begin
+          held_watch = 1'b1;
+          held_idx   = txn_idx;
+          held_psn   = int'(txn_rd_psn);
+          held_ready = 0;
+        end
+      end
+      if (held_watch) begin
+        if (tx_tready) held_ready++;
+        if (!q_open[held_idx] || q_flushing[held_idx] || (q_skip_n[held_idx] != 0) ||
+            (read_busy_cycle == cycle)) begin
+          held_watch = 1'b0;
+        end else if (held_ready >= HELD_SLACK) begin
+          if (pbefore(q_next_new[held_idx], held_psn)) begin
+            $error("QP %0d answered without held chunks at tx_next %06h, but %06h has not left",
+                   q_qpn[held_idx], held_psn, q_next_new[held_idx]);
+            errors++;
+          end
+          held_checked++;
+          held_watch = 1'b0;
         end
       end
       txn_pending = txn_asked;
@@ -1002,6 +1051,7 @@ module tb_pktgen;
             (cycle - accept_cycle[q_open_ticket[idx]] > 12)) begin
           txn_rd_valid <= 1'b1;
           txn_rd_qpn   <= qpn_t'(q_qpn[idx]);
+          held_qpn     <= qpn_t'(q_qpn[idx]);
           txn_idx   = idx;
           txn_low   = q_next_new[idx];
           txn_high  = q_limit[idx];
@@ -1201,6 +1251,54 @@ module tb_pktgen;
     end
     flush(idx);
     while (q_flushing[idx] && (cycle - start < 10000)) @(posedge clk);
+  endtask
+
+  // Two UPDATEs of one QP taken one or two cycles apart. The second keeps the resends the
+  // first left pending at their PSNs only with the first's una, forwarded from T2 or from its
+  // write a cycle earlier.
+  task automatic phase_una_forward(input int idx, input int other, input int gap);
+    int unsigned psn0;
+    longint      start;
+    longint      first;
+    longint      second;
+    logic [63:0] mask;
+    lat_min = 8;
+    lat_max = 60;
+    close_qp(idx);
+    close_qp(other);
+    psn0 = $urandom() & PSN_MASK;
+    open_qp(idx, psn0, 8);
+    open_qp(other, $urandom() & PSN_MASK, 8);
+    post(idx, 16 * 256, 64'h0000_0088_0000_0000 + 64'(gap) * 64'h1_0000);
+    start = cycle;
+    while ((q_next_new[idx] != q_snd_end[idx]) && (cycle - start < 20000)) @(posedge clk);
+    idle(30);
+
+    // Resends of psn0 + 4 to psn0 + 6 with una at psn0 + 2, then una at psn0 + 3 with a resend
+    // of psn0 + 8
+    mask = '0;
+    mask[4:2] = 3'b111;
+    first = post_instr(update_instr(idx, padd(psn0, 2), padd(psn0, 2), mask));
+    if (gap == 2) void'(post_instr(update_instr(other, q_una[other], q_una[other], '0)));
+    mask = '0;
+    mask[5] = 1'b1;
+    second = post_instr(update_instr(idx, padd(psn0, 3), padd(psn0, 3), mask));
+    wait_item(second);
+    if (accept_cycle[second] - accept_cycle[first] != longint'(gap)) begin
+      $error("UPDATEs of QP %0d taken %0d cycles apart, not %0d", q_qpn[idx],
+             accept_cycle[second] - accept_cycle[first], gap);
+      errors++;
+    end
+    start = cycle;
+    while ((q_pending[idx] != 0) && (cycle - start < 5000)) @(posedge clk);
+    if (q_pending[idx] != 0) begin
+      $error("UPDATEs %0d cycles apart: %0d resends of QP %0d not sent", gap, q_pending[idx],
+             q_qpn[idx]);
+      errors++;
+    end
+    idle(30);
+    close_qp(idx);
+    close_qp(other);
   endtask
 
   // GI_UPDATE to resend AR while new data of several QPs fills every read ID
@@ -1481,6 +1579,7 @@ module tb_pktgen;
     csr.local_ip  = 32'h0A00_0001;
     csr.udp_port  = 16'h4E56;
     txn_rd_qpn    = '0;
+    held_qpn      = '0;
     reset_dut();
 
     hold_back = 1'b1;
@@ -1501,6 +1600,8 @@ module tb_pktgen;
     phase_dma_error();
     phase_drop();
     phase_checksum();
+    phase_una_forward(14, 15, 1);
+    phase_una_forward(14, 15, 2);
     phase_retx_latency();
     phase_throughput(10, 12, 8);
     phase_throughput(11, 8, 4);
@@ -1515,6 +1616,12 @@ module tb_pktgen;
     end
     if (resend_exp.size() != 0) begin
       $error("%0d resends never sent", resend_exp.size());
+      errors++;
+    end
+    $display("tx_next reads: %0d answered held, %0d answered not held and checked, %0d not checked",
+             held_seen, held_checked, held_skipped);
+    if ((held_seen == 0) || (held_checked == 0)) begin
+      $error("tx_next reads never answered both ways");
       errors++;
     end
     if (outstanding_ars != 0) begin

@@ -10,6 +10,7 @@ export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT SIM_R
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
 SLANG := slang --quiet
+VERIBLE_FORMAT := verible-verilog-format
 
 .PHONY: all ci lint test test-unit test-top elab synth synth-layout synth-units equiv equiv-layout gls pnr model formal mutants regs coverage clean
 
@@ -25,6 +26,9 @@ lint:
 	$(SLANG) -f $(RTL_F) --top $(TOP)
 	$(SLANG) -f $(LAYOUT_F) $(addprefix --top ,nv_toe_layout $(LAYOUT_UNITS:%=nv_%_layout))
 	python3 scripts/gen_regs.py --check
+	@for file in $(wildcard rtl/*.sv); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null || { echo "lint: $$file is not in Verible's format"; exit 1; }; \
+	done
 
 # SIMULATION
 test: test-unit test-top

@@ -154,21 +154,20 @@ module nv_rx_parser
   );
 
   // BEAT STAGES 1 AND 2
-  logic               r1_valid;
-  logic               r1_first;
-  logic               r1_last;
-  logic               r1_user;
-  logic [ BIDX_W-1:0] r1_idx;
-  logic [        7:0] r1_last_bytes;
-  logic [ DATA_W-1:0] r1_data;
+  typedef struct packed {
+    logic              first;
+    logic              last;
+    logic              user;
+    logic [BIDX_W-1:0] idx;
+    logic [DATA_W-1:0] data;
+  } beat_stage_t;
 
-  logic               r2_valid;
-  logic               r2_first;
-  logic               r2_last;
-  logic               r2_user;
-  logic [ BIDX_W-1:0] r2_idx;
-  logic [BYTES_W-1:0] r2_bytes;  // frame bytes up to the end of this beat
-  logic [ DATA_W-1:0] r2_data;
+  logic                      r1_valid;
+  beat_stage_t               r1;
+  logic        [        7:0] r1_last_bytes;
+  logic                      r2_valid;
+  beat_stage_t               r2;
+  logic        [BYTES_W-1:0] r2_bytes;  // frame bytes up to the end of this beat
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,20 +181,18 @@ module nv_rx_parser
 
   always_ff @(posedge clk) begin
     if (take) begin
-      r1_first      <= (beat_idx == '0);
-      r1_last       <= rx_tlast;
-      r1_user       <= rx_tuser;
-      r1_idx        <= beat_idx;
+      r1 <= '{
+          first: (beat_idx == '0),
+          last: rx_tlast,
+          user: rx_tuser,
+          idx: beat_idx,
+          data: rx_tdata
+      };
       r1_last_bytes <= rx_tlast ? last_bytes : 8'(KEEP_W);
-      r1_data       <= rx_tdata;
     end
     if (r1_valid) begin
-      r2_first <= r1_first;
-      r2_last  <= r1_last;
-      r2_user  <= r1_user;
-      r2_idx   <= r1_idx;
-      r2_bytes <= {r1_idx, 7'd0} + BYTES_W'(r1_last_bytes);
-      r2_data  <= r1_data;
+      r2       <= r1;
+      r2_bytes <= {r1.idx, 7'd0} + BYTES_W'(r1_last_bytes);
     end
   end
 
@@ -239,14 +236,14 @@ module nv_rx_parser
           }
       };
 
-  assign view = r2_first ? cur : frm;
-  assign reserve = r2_valid && r2_first;
+  assign view = r2.first ? cur : frm;
+  assign reserve = r2_valid && r2.first;
   assign len_ok = (17'(r2_bytes) >= view.datagram_end);
 
   always_comb begin
     if (view.full) begin
       drop = DROP_FIFO_FULL;
-    end else if (r2_user) begin
+    end else if (r2.user) begin
       drop = DROP_BAD_FLAG;
     end else if (view.malformed || !len_ok) begin
       drop = DROP_MALFORMED;
@@ -258,8 +255,8 @@ module nv_rx_parser
   end
 
   // Beats past the datagram end (Ethernet padding) are not stored.
-  assign store      = (view.post.res_beats != '0) && (NEED_W'(r2_idx) < view.post.res_beats);
-  assign store_last = (NEED_W'(r2_idx) == view.post.res_beats - 1'b1);
+  assign store      = (view.post.res_beats != '0) && (NEED_W'(r2.idx) < view.post.res_beats);
+  assign store_last = (NEED_W'(r2.idx) == view.post.res_beats - 1'b1);
 
   always_ff @(posedge clk) begin
     if (reserve) begin
@@ -272,7 +269,7 @@ module nv_rx_parser
     if (!rst_n) begin
       cred_req_valid <= 1'b0;
     end else begin
-      cred_req_valid <= r2_valid && r2_last && (drop == DROP_NONE);
+      cred_req_valid <= r2_valid && r2.last && (drop == DROP_NONE);
     end
   end
 
@@ -295,14 +292,9 @@ module nv_rx_parser
   } wait_t;
 
   logic  [WAIT_STAGES-1:0] wait_valid;
-  wait_t                   wait_beat     [WAIT_STAGES];
+  wait_t                   wait_beat  [WAIT_STAGES];
   logic                    r5_valid;
-  logic                    r5_last;
-  logic                    r5_store;
-  logic                    r5_store_last;
-  drop_e                   r5_drop;
-  post_t                   r5_frame;
-  logic  [     DATA_W-1:0] r5_data;
+  wait_t                   r5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,12 +307,12 @@ module nv_rx_parser
   always_ff @(posedge clk) begin
     if (r2_valid) begin
       wait_beat[0] <= '{
-          last: r2_last,
+          last: r2.last,
           store: store,
           store_last: store_last,
           drop: drop,
           frame: view.post,
-          data: r2_data
+          data: r2.data
       };
     end
     for (int s = 1; s < WAIT_STAGES; s++) begin
@@ -331,15 +323,15 @@ module nv_rx_parser
   end
 
   assign r5_valid = wait_valid[WAIT_STAGES-1];
-  assign {r5_last, r5_store, r5_store_last, r5_drop, r5_frame, r5_data} = wait_beat[WAIT_STAGES-1];
+  assign r5       = wait_beat[WAIT_STAGES-1];
 
   // VERDICT (STAGE 5)
   logic verdict;
   logic accept;
   logic release_res;
 
-  assign verdict     = r5_valid && r5_last;
-  assign accept      = verdict && (r5_drop == DROP_NONE) && cred_rsp_ok;
+  assign verdict     = r5_valid && r5.last;
+  assign accept      = verdict && (r5.drop == DROP_NONE) && cred_rsp_ok;
   assign release_res = verdict && !accept;
 
   // FRAME FIFO
@@ -350,9 +342,9 @@ module nv_rx_parser
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .wr_valid  (r5_valid && r5_store),
-      .wr_data   (r5_data),
-      .wr_last   (r5_store_last),
+      .wr_valid  (r5_valid && r5.store),
+      .wr_data   (r5.data),
+      .wr_last   (r5.store_last),
       .commit    (accept),
       .rollback  (release_res),
       .rd_free   (rd_free),
@@ -369,89 +361,37 @@ module nv_rx_parser
   logic           ack_in_ready;
   logic [ACW-1:0] ack_count;
 
-  assign pkt_push = accept && r5_frame.res_hdr;
-  assign ack_push = accept && r5_frame.res_ack;
+  assign pkt_push = accept && r5.frame.res_hdr;
+  assign ack_push = accept && r5.frame.res_ack;
 
   assign ack_in = '{
-          qpn: r5_frame.pkt.qpn,
-          conf_msn: r5_frame.pkt.msn,
-          cum_psn: r5_frame.pkt.psn,
-          high_psn: r5_frame.pkt.offset[PSN_W-1:0],  // ACK header bytes 13 to 15
-          sack: r5_frame.sack
+          qpn: r5.frame.pkt.qpn,
+          conf_msn: r5.frame.pkt.msn,
+          cum_psn: r5.frame.pkt.psn,
+          high_psn: r5.frame.pkt.offset[PSN_W-1:0],  // ACK header bytes 13 to 15
+          sack: r5.frame.sack
       };
 
   // HEADER STORE
   // A header goes straight to the output FIFO while the RAM holds none, so it
   // leaves with the counter pulse as an RX_ACK event does. A backlog waits in
   // the RAM and is read ahead into the output FIFO, one header a cycle.
-  localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned OCW = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned HAW = $clog2(HDR_DEPTH);
+  logic [$clog2(HDR_DEPTH+3)-1:0] hdr_count;
 
-  logic       [HAW-1:0] ram_wr_ptr;
-  logic       [HAW-1:0] ram_rd_ptr;
-  logic       [HCW-1:0] ram_count;  // headers written and not yet read
-  logic                 ram_we;
-  logic                 ram_re;
-  logic                 ram_inflight;
-  nv_rx_pkt_t           ram_pkt;
-  logic                 direct;
-  logic                 out_push;
-  logic                 out_in_ready;
-  logic       [OCW-1:0] out_count;
-  logic                 pkt_pop;
-
-  assign pkt_pop = pkt_valid && pkt_ready;
-  assign direct = (ram_count == '0) && !ram_inflight && (32'(out_count) < OUT_DEPTH);
-  assign ram_we = pkt_push && !direct;
-  assign ram_re   = (ram_count != '0)
-                    && ((32'(out_count) + 32'(ram_inflight) - 32'(pkt_pop)) < OUT_DEPTH);
-  assign out_push = ram_inflight || (pkt_push && direct);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_wr_ptr   <= '0;
-      ram_rd_ptr   <= '0;
-      ram_count    <= '0;
-      ram_inflight <= 1'b0;
-    end else begin
-      if (ram_we) begin
-        ram_wr_ptr <= (ram_wr_ptr == HAW'(HDR_DEPTH - 1)) ? '0 : ram_wr_ptr + 1'b1;
-      end
-      if (ram_re) begin
-        ram_rd_ptr <= (ram_rd_ptr == HAW'(HDR_DEPTH - 1)) ? '0 : ram_rd_ptr + 1'b1;
-      end
-      ram_count    <= ram_count + HCW'(ram_we) - HCW'(ram_re);
-      ram_inflight <= ram_re;
-    end
-  end
-
-  nv_ram_1r1w #(
-      .DEPTH(HDR_DEPTH),
-      .WIDTH($bits(nv_rx_pkt_t))
-  ) u_hdr_ram (
-      .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_wr_ptr),
-      .wdata(r5_frame.pkt),
-      .re   (ram_re),
-      .raddr(ram_rd_ptr),
-      .rdata(ram_pkt)
-  );
-
-  nv_fifo #(
-      .T    (nv_rx_pkt_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_pkt_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_in_ready),
-      .in_data  (ram_inflight ? ram_pkt : r5_frame.pkt),
-      .out_valid(pkt_valid),
-      .out_ready(pkt_ready),
-      .out_data (pkt),
-      .count    (out_count)
+  nv_ram_queue #(
+      .DEPTH        (HDR_DEPTH),
+      .WIDTH        ($bits(nv_rx_pkt_t)),
+      .HEAD_DEPTH   (2),
+      .REFILL_ON_POP(1'b1)
+  ) u_hdr_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(pkt_push),
+      .push_data (r5.frame.pkt),
+      .head_valid(pkt_valid),
+      .head_pop  (pkt_valid && pkt_ready),
+      .head_data (pkt),
+      .count     (hdr_count)
   );
 
   nv_fifo #(
@@ -488,15 +428,15 @@ module nv_rx_parser
     end else begin
       room_used <= room_used
                    + (reserve ? ROOM_W'(cur.post.res_beats) : '0)
-                   - (release_res ? ROOM_W'(r5_frame.res_beats) : '0)
+                   - (release_res ? ROOM_W'(r5.frame.res_beats) : '0)
                    - ROOM_W'(rd_free);
       hdr_used  <= hdr_used
                    + HCW'(reserve && cur.post.res_hdr)
-                   - HCW'(release_res && r5_frame.res_hdr)
+                   - HCW'(release_res && r5.frame.res_hdr)
                    - HCW'(pkt_valid && pkt_ready);
       ack_used  <= ack_used
                    + ACW'(reserve && cur.post.res_ack)
-                   - ACW'(release_res && r5_frame.res_ack)
+                   - ACW'(release_res && r5.frame.res_ack)
                    - ACW'(ack_ev_valid && ack_ev_ready);
     end
   end
@@ -508,7 +448,7 @@ module nv_rx_parser
     end else begin
       cnt_inc <= '0;
       if (verdict) begin
-        unique case (r5_drop)
+        unique case (r5.drop)
           DROP_FIFO_FULL:  cnt_inc[CNT_RX_FIFO_FULL] <= 1'b1;
           DROP_BAD_FLAG:   cnt_inc[CNT_RX_BAD_FLAG] <= 1'b1;
           DROP_MALFORMED:  cnt_inc[CNT_RX_MALFORMED] <= 1'b1;
@@ -538,7 +478,7 @@ module nv_rx_parser
     take && rx_tlast |-> ((rx_tkeep & (rx_tkeep + 1'b1)) == '0));
   a_cred_rsp :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cred_rsp_valid == (verdict && (r5_drop == DROP_NONE)));
+    cred_rsp_valid == (verdict && (r5.drop == DROP_NONE)));
   a_cred_req_two_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) cred_req_valid |=> ##1 cred_rsp_valid);
   a_qps_range :
@@ -548,20 +488,15 @@ module nv_rx_parser
   assert property (@(posedge clk) disable iff (!rst_n) 32'(room_used) <= FIFO_DEPTH);
   a_hdr_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(hdr_used) <= HDR_DEPTH
-    && 32'(hdr_used) >= 32'(ram_count) + 32'(ram_inflight) + 32'(out_count));
+    32'(hdr_used) <= HDR_DEPTH && 32'(hdr_used) >= 32'(hdr_count));
   a_ack_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(ack_used) <= ACK_DEPTH && ack_used >= ack_count);
-  a_pkt_push :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_push |-> 32'(ram_count) < HDR_DEPTH);
-  a_out_push :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
   a_ack_push :
   assert property (@(posedge clk) disable iff (!rst_n) ack_push |-> ack_in_ready);
   a_accept_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> r5_frame.res_ack != r5_frame.res_hdr);
+    accept |-> r5.frame.res_ack != r5.frame.res_hdr);
   a_one_count :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cnt_inc));
   a_ack_stable :

@@ -158,19 +158,23 @@ module nv_rx_placement_align
     token.wlast   = (out_index == cmd.first_beats - 1'b1) || (out_index == cmd.out_beats - 1'b1);
   end
 
-  // A1: COARSE ROTATION (16-byte steps)
-  logic                a1_valid;
-  token_t              a1_token;
-  logic   [DATA_W-1:0] a1_data;
-  logic   [DATA_W-1:0] a1_coarse;
+  // STAGE VALIDS
+  logic a1_valid;
+  logic a2_valid;
+  logic a3_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a1_valid <= 1'b0;
+      {a1_valid, a2_valid, a3_valid} <= '0;
     end else begin
-      a1_valid <= act && (token.emit || token.payload);
+      {a1_valid, a2_valid, a3_valid} <= {act && (token.emit || token.payload), a1_valid, a2_valid};
     end
   end
+
+  // A1: COARSE ROTATION (16-byte steps)
+  token_t              a1_token;
+  logic   [DATA_W-1:0] a1_data;
+  logic   [DATA_W-1:0] a1_coarse;
 
   always_ff @(posedge clk) begin
     if (act) begin
@@ -189,18 +193,9 @@ module nv_rx_placement_align
   end
 
   // A2: FINE ROTATION (byte steps)
-  logic                a2_valid;
   token_t              a2_token;
   logic   [DATA_W-1:0] a2_coarse;
   logic   [DATA_W-1:0] a2_rotated;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a2_valid <= 1'b0;
-    end else begin
-      a2_valid <= a1_valid;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (a1_valid) begin
@@ -218,21 +213,12 @@ module nv_rx_placement_align
   end
 
   // A3: MERGE WITH THE HELD BEAT AND STROBE
-  logic                a3_valid;
   token_t              a3_token;
   logic   [DATA_W-1:0] a3_cur;
   logic   [DATA_W-1:0] held;
   logic   [ LANES-1:0] a3_low;
   logic   [ LANES-1:0] a3_strb;
   axi_w_t              a3_beat;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a3_valid <= 1'b0;
-    end else begin
-      a3_valid <= a2_valid;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (a2_valid) begin

@@ -68,6 +68,7 @@ module nv_rx_placement_front
   logic      fill_pop;
   logic      fill_push;
   rq_fill_t  fill_head;
+  rq_fill_t  fill;  // fill written to the RQ cache
   logic      fill_in_ready;
   logic      clear_slots;
   logic      fill_bypass;
@@ -192,6 +193,7 @@ module nv_rx_placement_front
                     && !clear_slots;
   assign fill_pop = fill_out_valid && !init_out_valid && !clear_slots;
   assign fill_push = rq_fill_valid && !fill_bypass;
+  assign fill = fill_pop ? fill_head : rq_fill;
 
   always_comb begin
     rqc_we    = '0;
@@ -200,19 +202,13 @@ module nv_rx_placement_front
     if (clear_slots) begin
       rqc_we    = '1;
       rqc_waddr = op.qpn[QA-1:0];
-    end else if (fill_pop) begin
-      rqc_we[fill_head.slot] = 1'b1;
-      rqc_waddr              = fill_head.qpn[QA-1:0];
-      rqc_wdata.valid        = 1'b1;
-      rqc_wdata.rq_idx       = fill_head.rq_idx;
-      rqc_wdata.addr         = fill_head.addr;
-      rqc_wdata.length       = fill_head.length;
-    end else if (fill_bypass) begin
-      rqc_we[rq_fill.slot] = 1'b1;
-      rqc_wdata.valid      = 1'b1;
-      rqc_wdata.rq_idx     = rq_fill.rq_idx;
-      rqc_wdata.addr       = rq_fill.addr;
-      rqc_wdata.length     = rq_fill.length;
+    end else if (fill_pop || fill_bypass) begin
+      rqc_we[fill.slot] = 1'b1;
+      rqc_waddr         = fill.qpn[QA-1:0];
+      rqc_wdata.valid   = 1'b1;
+      rqc_wdata.rq_idx  = fill.rq_idx;
+      rqc_wdata.addr    = fill.addr;
+      rqc_wdata.length  = fill.length;
     end
   end
 

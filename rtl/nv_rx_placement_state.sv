@@ -197,10 +197,7 @@ module nv_rx_placement_state
   logic  [  WIN-1:0] win_rcvd;
   logic  [  WIN-1:0] win_last;
   logic  [SLOTS-1:0] win_lenerr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the slot of the base count is needed.
-  msn_t              win_cpl_base;
-  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t             win_cpl_base;
   msn_t              win_cpl_msn;
   logic  [  WIN_W:0] win_count;
   sack_t             win_sack;
@@ -235,15 +232,18 @@ module nv_rx_placement_state
   stage_t                   s2_next;
   stage_t                   s3_next;
   stage_t                   s4_next;
-  stage_t [            7:5] mid_next;
-  logic   [            7:2] capture;
+  stage_t [            7:2] captured;
   logic   [LANE_W+PLEN_W:0] in_span;
   logic   [LANE_W+PLEN_W:0] out_span;
   logic   [    BEATS_W-1:0] page_room;
 
   always_comb begin
     for (int i = 2; i <= 7; i++) begin
-      capture[i] = st_valid[8] && (st[8].op.qpn == st[i].op.qpn);
+      captured[i] = st[i];
+      if (st_valid[8] && (st[8].op.qpn == st[i].op.qpn)) begin
+        captured[i].pred_rcv_nxt = win_rcv_nxt;
+        captured[i].pred_cpl     = win_cpl_msn;
+      end
     end
   end
 
@@ -261,12 +261,8 @@ module nv_rx_placement_state
 
   // Destination address, low half in S2 and high half in S3
   always_comb begin
-    s3_next = st[2];
+    s3_next = captured[2];
     {s3_next.carry, s3_next.addr[HALF_W-1:0]} = {1'b0, st[2].addr[HALF_W-1:0]} + {1'b0, st[2].op.offset};
-    if (capture[2]) begin
-      s3_next.pred_rcv_nxt = win_rcv_nxt;
-      s3_next.pred_cpl     = win_cpl_msn;
-    end
   end
 
   // Beats of the frame and of the write, split at the 4 KB boundary
@@ -277,33 +273,21 @@ module nv_rx_placement_state
   assign page_room = BEATS_W'(PAGE_BEATS) - BEATS_W'(st[3].addr[11:LANE_W]);
 
   always_comb begin
-    s4_next = st[3];
+    s4_next = captured[3];
     s4_next.addr[ADDR_W-1:HALF_W] = st[3].addr[ADDR_W-1:HALF_W] + HALF_W'(st[3].carry);
     s4_next.in_beats = BEATS_W'(in_span >> LANE_W);
     s4_next.out_beats = BEATS_W'(out_span >> LANE_W);
     s4_next.first_beats = (BEATS_W'(out_span >> LANE_W) > page_room) ? page_room
                                                                     : BEATS_W'(out_span >> LANE_W);
-    if (capture[3]) begin
-      s4_next.pred_rcv_nxt = win_rcv_nxt;
-      s4_next.pred_cpl     = win_cpl_msn;
-    end
-  end
-
-  always_comb begin
-    for (int i = 5; i <= 7; i++) begin
-      mid_next[i] = st[i-1];
-      if (capture[i-1]) begin
-        mid_next[i].pred_rcv_nxt = win_rcv_nxt;
-        mid_next[i].pred_cpl     = win_cpl_msn;
-      end
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_valid <= '0;
+      s9_valid <= 1'b0;
     end else begin
       st_valid <= {st_valid[7:2], s1_valid && !stall};
+      s9_valid <= st_valid[8];
     end
   end
 
@@ -318,16 +302,9 @@ module nv_rx_placement_state
     if (st_valid[3]) begin
       st[4] <= s4_next;
     end
-    for (int i = 5; i <= 7; i++) begin
+    for (int i = 5; i <= 8; i++) begin
       if (st_valid[i-1]) begin
-        st[i] <= mid_next[i];
-      end
-    end
-    if (st_valid[7]) begin
-      st[8] <= st[7];
-      if (capture[7]) begin
-        st[8].pred_rcv_nxt <= win_rcv_nxt;
-        st[8].pred_cpl     <= win_cpl_msn;
+        st[i] <= captured[i-1];
       end
     end
   end
@@ -363,7 +340,7 @@ module nv_rx_placement_state
   // Slots of messages completed since the base are free for the next message.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      lenerr_done[j] = ((WIN_W + 1)'(SLOT_W'(SLOT_W'(j) - win_cpl_base[SLOT_W-1:0])) < win_count);
+      lenerr_done[j] = ((WIN_W + 1)'(SLOT_W'(SLOT_W'(j) - win_cpl_base)) < win_count);
     end
   end
 
@@ -437,14 +414,6 @@ module nv_rx_placement_state
   assign conf_re = st_valid[7];
 
   // S9: WRITTEN STATE, NOT YET VISIBLE TO A READ
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s9_valid <= 1'b0;
-    end else begin
-      s9_valid <= st_valid[8];
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (st_valid[8]) begin
       s9_qpn   <= s8.op.qpn;

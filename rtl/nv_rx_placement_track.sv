@@ -240,11 +240,14 @@ module nv_rx_placement_track
   logic          copy_hit;
   pl_conf_t      copy_wdata;
 
+  // The write of C1 is kept a cycle for the bypass below.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c1_valid <= 1'b0;
+      last_we  <= 1'b0;
     end else begin
       c1_valid <= c0_valid;
+      last_we  <= conf_we;
     end
   end
 
@@ -252,6 +255,8 @@ module nv_rx_placement_track
     if (c0_valid) begin
       c1_op <= c0_op;
     end
+    last_qpn   <= c1_op.qpn;
+    last_wdata <= conf_wdata;
   end
 
   // The RAM returns the old word when the previous operation wrote it.
@@ -268,19 +273,6 @@ module nv_rx_placement_track
   end
 
   assign conf_we = c1_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_we <= 1'b0;
-    end else begin
-      last_we <= conf_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    last_qpn   <= c1_op.qpn;
-    last_wdata <= conf_wdata;
-  end
 
   always_comb begin
     rcq_in            = '0;

@@ -22,7 +22,7 @@ module nv_rx_placement_window
     output logic  [  WIN-1:0] out_rcvd,
     output logic  [  WIN-1:0] out_last,
     output logic  [SLOTS-1:0] out_lenerr,    // not yet cleared of completed messages
-    output msn_t              out_cpl_base,
+    output slot_t             out_cpl_base,  // slot of the base count
     output msn_t              out_cpl_msn,
     output logic  [  WIN_W:0] out_count,     // messages completed since the base
     output sack_t             out_sack,
@@ -89,34 +89,50 @@ module nv_rx_placement_window
     return 6'(level4[0]) + 6'(level4[1]);
   endfunction
 
+  // Base state carried down the stages
+  typedef struct packed {
+    psn_t             rcv_nxt;
+    win_t             rcvd;
+    win_t             last;
+    logic [SLOTS-1:0] lenerr;
+    msn_t             cpl;
+  } base_t;
+
+  // STAGE VALIDS
+  logic s2_valid;
+  logic s3_valid;
+  logic s4_valid;
+  logic s5_valid;
+  logic s6_valid;
+  logic s7_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      {s2_valid, s3_valid, s4_valid, s5_valid, s6_valid, s7_valid} <= '0;
+    end else begin
+      {s2_valid, s3_valid, s4_valid, s5_valid, s6_valid, s7_valid} <= {
+        in_valid, s2_valid, s3_valid, s4_valid, s5_valid, s6_valid
+      };
+    end
+  end
+
   // S2: MERGE PENDING PACKETS INTO THE BASE
-  logic                 s2_valid;
-  psn_t                 s2_rcv_nxt;
-  win_t                 s2_rcvd;
-  win_t                 s2_last;
-  logic     [SLOTS-1:0] s2_lenerr;
-  msn_t                 s2_cpl;
+  base_t                s2;
   pl_pend_t [   PEND:0] s2_pend;
   win_t                 s2_rcvd_set;
   win_t                 s2_last_set;
   logic     [SLOTS-1:0] s2_lenerr_set;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-    end else begin
-      s2_valid <= in_valid;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (in_load) begin
-      s2_rcv_nxt <= in_rcv_nxt;
-      s2_rcvd    <= in_rcvd;
-      s2_last    <= in_last;
-      s2_lenerr  <= in_lenerr;
-      s2_cpl     <= in_cpl_msn;
-      s2_pend    <= in_pend;
+      s2 <= '{
+          rcv_nxt: in_rcv_nxt,
+          rcvd: in_rcvd,
+          last: in_last,
+          lenerr: in_lenerr,
+          cpl: in_cpl_msn
+      };
+      s2_pend <= in_pend;
     end
   end
 
@@ -138,40 +154,29 @@ module nv_rx_placement_window
   end
 
   // S3: FIRST ZERO, GROUP LEVEL
-  logic                   s3_valid;
-  psn_t                   s3_rcv_nxt;
-  win_t                   s3_rcvd;
-  win_t                   s3_last;
-  logic [ SLOTS-1:0]      s3_lenerr;
-  msn_t                   s3_cpl;
-  win_t                   s3_zero;
-  win_t                   s3_zero_above;
-  logic [GROUPS-1:0]      s3_any;
-  logic [GROUPS-1:0]      s3_any_above;
-  logic [GROUPS-1:0][3:0] s3_index;
-  logic [GROUPS-1:0][3:0] s3_index_above;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid <= 1'b0;
-    end else begin
-      s3_valid <= s2_valid;
-    end
-  end
+  base_t                   s3;
+  win_t                    s3_zero;
+  win_t                    s3_zero_above;
+  logic  [GROUPS-1:0]      s3_any;
+  logic  [GROUPS-1:0]      s3_any_above;
+  logic  [GROUPS-1:0][3:0] s3_index;
+  logic  [GROUPS-1:0][3:0] s3_index_above;
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_rcv_nxt <= s2_rcv_nxt;
-      s3_rcvd    <= s2_rcvd | s2_rcvd_set;
-      s3_last    <= s2_last | s2_last_set;
-      s3_lenerr  <= s2_lenerr | s2_lenerr_set;
-      s3_cpl     <= s2_cpl;
+      s3 <= '{
+          rcv_nxt: s2.rcv_nxt,
+          rcvd: s2.rcvd | s2_rcvd_set,
+          last: s2.last | s2_last_set,
+          lenerr: s2.lenerr | s2_lenerr_set,
+          cpl: s2.cpl
+      };
     end
   end
 
   // Search from rcv_nxt upward first, then wrap to position 0.
-  assign s3_zero       = ~s3_rcvd;
-  assign s3_zero_above = s3_zero & mask_from(s3_rcv_nxt[WIN_W-1:0]);
+  assign s3_zero       = ~s3.rcvd;
+  assign s3_zero_above = s3_zero & mask_from(s3.rcv_nxt[WIN_W-1:0]);
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -183,36 +188,19 @@ module nv_rx_placement_window
   end
 
   // S4: FIRST ZERO, POSITION
-  logic                    s4_valid;
-  psn_t                    s4_rcv_nxt;
-  win_t                    s4_rcvd;
-  win_t                    s4_last;
-  logic [  SLOTS-1:0]      s4_lenerr;
-  msn_t                    s4_cpl;
-  logic [ GROUPS-1:0]      s4_any;
-  logic [ GROUPS-1:0]      s4_any_above;
-  logic [ GROUPS-1:0][3:0] s4_index;
-  logic [ GROUPS-1:0][3:0] s4_index_above;
-  logic [GROUP_W-1:0]      s4_group;
-  logic [GROUP_W-1:0]      s4_group_above;
-  logic [  WIN_W-1:0]      s4_zero_pos;
-  logic                    s4_full;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_valid <= 1'b0;
-    end else begin
-      s4_valid <= s3_valid;
-    end
-  end
+  base_t                    s4;
+  logic  [ GROUPS-1:0]      s4_any;
+  logic  [ GROUPS-1:0]      s4_any_above;
+  logic  [ GROUPS-1:0][3:0] s4_index;
+  logic  [ GROUPS-1:0][3:0] s4_index_above;
+  logic  [GROUP_W-1:0]      s4_group;
+  logic  [GROUP_W-1:0]      s4_group_above;
+  logic  [  WIN_W-1:0]      s4_zero_pos;
+  logic                     s4_full;
 
   always_ff @(posedge clk) begin
     if (s3_valid) begin
-      s4_rcv_nxt     <= s3_rcv_nxt;
-      s4_rcvd        <= s3_rcvd;
-      s4_last        <= s3_last;
-      s4_lenerr      <= s3_lenerr;
-      s4_cpl         <= s3_cpl;
+      s4             <= s3;
       s4_any         <= s3_any;
       s4_any_above   <= s3_any_above;
       s4_index       <= s3_index;
@@ -227,49 +215,32 @@ module nv_rx_placement_window
                                           : {s4_group, s4_index[s4_group]};
 
   // S5: ADVANCE AND CLEAR MASK
-  logic             s5_valid;
-  psn_t             s5_rcv_nxt;
-  win_t             s5_rcvd;
-  win_t             s5_last;
-  logic [SLOTS-1:0] s5_lenerr;
-  msn_t             s5_cpl;
-  logic [WIN_W-1:0] s5_zero_pos;
-  logic             s5_full;
-  logic [  WIN_W:0] s5_advance;
-  win_t             s5_from_start;
-  win_t             s5_below_zero;
-  win_t             s5_clear;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5_valid <= 1'b0;
-    end else begin
-      s5_valid <= s4_valid;
-    end
-  end
+  base_t             s5;
+  logic  [WIN_W-1:0] s5_zero_pos;
+  logic              s5_full;
+  logic  [  WIN_W:0] s5_advance;
+  win_t              s5_from_start;
+  win_t              s5_below_zero;
+  win_t              s5_clear;
 
   always_ff @(posedge clk) begin
     if (s4_valid) begin
-      s5_rcv_nxt  <= s4_rcv_nxt;
-      s5_rcvd     <= s4_rcvd;
-      s5_last     <= s4_last;
-      s5_lenerr   <= s4_lenerr;
-      s5_cpl      <= s4_cpl;
+      s5          <= s4;
       s5_zero_pos <= s4_zero_pos;
       s5_full     <= s4_full;
     end
   end
 
   assign s5_advance    = s5_full ? (WIN_W + 1)'(WIN)
-                                 : {1'b0, s5_zero_pos - s5_rcv_nxt[WIN_W-1:0]};
-  assign s5_from_start = mask_from(s5_rcv_nxt[WIN_W-1:0]);
+                                 : {1'b0, s5_zero_pos - s5.rcv_nxt[WIN_W-1:0]};
+  assign s5_from_start = mask_from(s5.rcv_nxt[WIN_W-1:0]);
   assign s5_below_zero = ~mask_from(s5_zero_pos);
 
   // Positions passed by rcv_nxt: [start, zero) on the circle.
   always_comb begin
     if (s5_full) begin
       s5_clear = '1;
-    end else if (s5_zero_pos >= s5_rcv_nxt[WIN_W-1:0]) begin
+    end else if (s5_zero_pos >= s5.rcv_nxt[WIN_W-1:0]) begin
       s5_clear = s5_from_start & s5_below_zero;
     end else begin
       s5_clear = s5_from_start | s5_below_zero;
@@ -277,42 +248,26 @@ module nv_rx_placement_window
   end
 
   // S6: CLEAN AND COUNT, PART ONE
-  logic                      s6_valid;
-  psn_t                      s6_rcv_nxt;
-  win_t                      s6_rcvd;
-  win_t                      s6_last;
-  logic [    SLOTS-1:0]      s6_lenerr;
-  msn_t                      s6_cpl;
-  win_t                      s6_clear;
-  win_t                      s6_rcvd_clean;
-  win_t                      s6_done;
-  logic [    PARTS-1:0][5:0] s6_parts;
-  logic [    WIN_W-1:0]      s6_sack_pos;
-  logic [    2*WIN-1:0]      s6_twice;
-  logic [SACK_SPAN-1:0]      s6_sack_span;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s6_valid <= 1'b0;
-    end else begin
-      s6_valid <= s5_valid;
-    end
-  end
+  base_t                      s6;
+  win_t                       s6_clear;
+  win_t                       s6_rcvd_clean;
+  win_t                       s6_done;
+  logic  [    PARTS-1:0][5:0] s6_parts;
+  logic  [    WIN_W-1:0]      s6_sack_pos;
+  logic  [    2*WIN-1:0]      s6_twice;
+  logic  [SACK_SPAN-1:0]      s6_sack_span;
 
   always_ff @(posedge clk) begin
     if (s5_valid) begin
-      s6_rcv_nxt <= s5_rcv_nxt + PSN_W'(s5_advance);
-      s6_rcvd    <= s5_rcvd;
-      s6_last    <= s5_last;
-      s6_lenerr  <= s5_lenerr;
-      s6_cpl     <= s5_cpl;
+      s6         <= s5;
+      s6.rcv_nxt <= s5.rcv_nxt + PSN_W'(s5_advance);
       s6_clear   <= s5_clear;
     end
   end
 
-  assign s6_rcvd_clean = s6_rcvd & ~s6_clear;
-  assign s6_done       = s6_last & s6_clear;
-  assign s6_sack_pos   = s6_rcv_nxt[WIN_W-1:0] + 1'b1;
+  assign s6_rcvd_clean = s6.rcvd & ~s6_clear;
+  assign s6_done       = s6.last & s6_clear;
+  assign s6_sack_pos   = s6.rcv_nxt[WIN_W-1:0] + 1'b1;
   assign s6_twice      = {s6_rcvd_clean, s6_rcvd_clean};
   assign s6_sack_span  = SACK_SPAN'(s6_twice >> {s6_sack_pos[WIN_W-1:4], 4'b0000});
 
@@ -323,32 +278,17 @@ module nv_rx_placement_window
   end
 
   // S7: CLEAN AND COUNT, PART TWO
-  logic                      s7_valid;
-  psn_t                      s7_rcv_nxt;
-  win_t                      s7_rcvd;
-  win_t                      s7_last;
-  logic [    SLOTS-1:0]      s7_lenerr;
-  msn_t                      s7_cpl;
-  logic [    PARTS-1:0][5:0] s7_parts;
-  logic [SACK_SPAN-1:0]      s7_sack_span;
-  logic [          3:0]      s7_sack_shift;
-  logic [      WIN_W:0]      s7_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s7_valid <= 1'b0;
-    end else begin
-      s7_valid <= s6_valid;
-    end
-  end
+  base_t                      s7;
+  logic  [    PARTS-1:0][5:0] s7_parts;
+  logic  [SACK_SPAN-1:0]      s7_sack_span;
+  logic  [          3:0]      s7_sack_shift;
+  logic  [      WIN_W:0]      s7_count;
 
   always_ff @(posedge clk) begin
     if (s6_valid) begin
-      s7_rcv_nxt    <= s6_rcv_nxt;
-      s7_rcvd       <= s6_rcvd_clean;
-      s7_last       <= s6_last & ~s6_clear;
-      s7_lenerr     <= s6_lenerr;
-      s7_cpl        <= s6_cpl;
+      s7            <= s6;
+      s7.rcvd       <= s6_rcvd_clean;
+      s7.last       <= s6.last & ~s6_clear;
       s7_parts      <= s6_parts;
       s7_sack_span  <= s6_sack_span;
       s7_sack_shift <= s6_sack_pos[3:0];
@@ -371,22 +311,22 @@ module nv_rx_placement_window
   // S8: RESOLVED STATE
   always_ff @(posedge clk) begin
     if (s7_valid) begin
-      out_rcv_nxt  <= s7_rcv_nxt;
-      out_rcvd     <= s7_rcvd;
-      out_last     <= s7_last;
-      out_lenerr   <= s7_lenerr;
-      out_cpl_base <= s7_cpl;
-      out_cpl_msn  <= s7_cpl + MSN_W'(s7_count);
+      out_rcv_nxt  <= s7.rcv_nxt;
+      out_rcvd     <= s7.rcvd;
+      out_last     <= s7.last;
+      out_lenerr   <= s7.lenerr;
+      out_cpl_base <= s7.cpl[SLOT_W-1:0];
+      out_cpl_msn  <= s7.cpl + MSN_W'(s7_count);
       out_count    <= s7_count;
       out_sack     <= SACK_W'(s7_sack_span >> s7_sack_shift);
-      out_empty    <= !(|s7_rcvd);
+      out_empty    <= !(|s7.rcvd);
     end
   end
 
 `ifndef SYNTHESIS
   // A message end is marked only together with its received bit.
   a_last_within_rcvd :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> ((s3_last & ~s3_rcvd) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> ((s3.last & ~s3.rcvd) == '0));
 `endif
 
 endmodule

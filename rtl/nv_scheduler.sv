@@ -88,9 +88,12 @@ module nv_scheduler
   qp_index_t ret_head;
   logic      ret_pop;
 
-  nv_scheduler_queue #(
-      .DEPTH(NUM_QP),
-      .WIDTH(QP_AW)
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Four head slots keep one pop a cycle going while a RAM read is in flight.
+  nv_ram_queue #(
+      .DEPTH     (NUM_QP),
+      .WIDTH     (QP_AW),
+      .HEAD_DEPTH(4)
   ) u_new_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -98,12 +101,14 @@ module nv_scheduler
       .push_data (in_notice_idx),
       .head_valid(new_head_valid),
       .head_pop  (new_pop),
-      .head_data (new_head)
+      .head_data (new_head),
+      .count     ()
   );
 
-  nv_scheduler_queue #(
-      .DEPTH(NUM_QP),
-      .WIDTH(QP_AW)
+  nv_ram_queue #(
+      .DEPTH     (NUM_QP),
+      .WIDTH     (QP_AW),
+      .HEAD_DEPTH(4)
   ) u_ret_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -111,8 +116,10 @@ module nv_scheduler
       .push_data (in_ret_idx),
       .head_valid(ret_head_valid),
       .head_pop  (ret_pop),
-      .head_data (ret_head)
+      .head_data (ret_head),
+      .count     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // SELECTION
   logic turn_ret;  // returning queue has the next turn

@@ -148,9 +148,9 @@ module nv_timer_lists
   // STAGE 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s0_valid <= 1'b0;
+      {s0_valid, s1_valid, s2_valid} <= '0;
     end else begin
-      s0_valid <= op_valid;
+      {s0_valid, s1_valid, s2_valid} <= {op_valid, s0_valid, s1_valid};
     end
   end
 
@@ -217,14 +217,6 @@ module nv_timer_lists
     assign head_raddr[k] = s1.load ? s1.head : (rec.set == 1'(k)) ? head_a : head_b;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= s0_valid;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (s0_valid) begin
       s1 <= s0;
@@ -232,14 +224,6 @@ module nv_timer_lists
   end
 
   // STAGE 2
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_load    <= s1.load;

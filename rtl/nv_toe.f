@@ -24,6 +24,7 @@ rtl/nv_host_jobs.sv
 rtl/nv_host_qp_arb.sv
 rtl/nv_host_qp.sv
 rtl/nv_ram_fifo.sv
+rtl/nv_ram_queue.sv
 rtl/nv_pipeline.sv
 rtl/nv_pipeline_s2.sv
 rtl/nv_pipeline_s3.sv
@@ -48,7 +49,6 @@ rtl/nv_rx_placement_track.sv
 rtl/nv_rx_placement_window.sv
 rtl/nv_rx_placement_write.sv
 rtl/nv_scheduler.sv
-rtl/nv_scheduler_queue.sv
 rtl/nv_timer.sv
 rtl/nv_timer_lists.sv
 rtl/nv_timer_ram.sv

@@ -9,6 +9,6 @@ rtl/nv_event_buffer_free.sv
 rtl/nv_event_buffer_credit.sv
 rtl/nv_event_buffer_lists.sv
 rtl/nv_event_buffer.sv
-rtl/nv_scheduler_queue.sv
+rtl/nv_ram_queue.sv
 rtl/nv_scheduler.sv
 dv/unit/loop/tb_loop.sv

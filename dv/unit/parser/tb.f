@@ -1,6 +1,7 @@
 rtl/nv_pkg.sv
 rtl/nv_fifo.sv
 rtl/nv_ram_1r1w.sv
+rtl/nv_ram_queue.sv
 syn/models/nv_regfile_model.sv
 syn/models/fakeregfile_128x64.sv
 syn/models/fakeregfile_64x64.sv

@@ -5,7 +5,7 @@ syn/models/nv_regfile_model.sv
 syn/models/fakeregfile_128x64.sv
 syn/models/fakeregfile_64x64.sv
 syn/models/fakeregfile_32x46.sv
-rtl/nv_scheduler_queue.sv
+rtl/nv_ram_queue.sv
 rtl/nv_scheduler.sv
 rtl/nv_event_buffer_free.sv
 rtl/nv_event_buffer_credit.sv

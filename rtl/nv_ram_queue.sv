@@ -1,9 +1,13 @@
-// QP queue of the scheduler: a RAM ring behind a short show-ahead head
-module nv_scheduler_queue #(
+// Queue in a RAM ring behind a short show-ahead head, written directly while the ring is empty
+module nv_ram_queue #(
     parameter int unsigned DEPTH = 4096,
     parameter int unsigned WIDTH = 12,
+    parameter int unsigned HEAD_DEPTH = 4,
+    parameter bit REFILL_ON_POP = 1'b0,  // a read may take the head slot a pop frees in its cycle
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-    localparam int unsigned CW = $clog2(DEPTH + 1)
+    localparam int unsigned CW = $clog2(DEPTH + 1),
+    localparam int unsigned HCW = $clog2(HEAD_DEPTH + 1),
+    localparam int unsigned NW = $clog2(DEPTH + HEAD_DEPTH + 1)
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -11,12 +15,9 @@ module nv_scheduler_queue #(
     input  logic [WIDTH-1:0] push_data,
     output logic             head_valid,
     input  logic             head_pop,
-    output logic [WIDTH-1:0] head_data
+    output logic [WIDTH-1:0] head_data,
+    output logic [   NW-1:0] count        // entries held
 );
-
-  // Four head slots keep one pop a cycle going while a RAM read is in flight.
-  localparam int unsigned HEAD_DEPTH = 4;
-  localparam int unsigned HCW = $clog2(HEAD_DEPTH + 1);
 
   // RING STATE
   logic [   AW-1:0] write_ptr;
@@ -29,7 +30,9 @@ module nv_scheduler_queue #(
 
   // HEAD STATE
   logic [  HCW-1:0] head_count;
+  logic [     31:0] head_used;  // head entries and the RAM word on its way
   logic             head_room;
+  logic             freed;  // a slot this pop frees, if a refill may count on it
   logic             head_push;
   logic             head_in_ready;
   logic [WIDTH-1:0] head_push_data;
@@ -37,12 +40,15 @@ module nv_scheduler_queue #(
 
   // PUSH AND REFILL
   // A push skips the RAM only when nothing older is in the RAM or on its way out.
-  assign head_room      = (32'(head_count) + 32'(read_pending)) < HEAD_DEPTH;
+  assign head_used      = 32'(head_count) + 32'(read_pending);
+  assign head_room      = head_used < HEAD_DEPTH;
+  assign freed          = REFILL_ON_POP && head_pop;
   assign bypass         = push_valid && (ram_count == '0) && !read_pending && head_room;
   assign ram_we         = push_valid && !bypass;
-  assign ram_re         = (ram_count != '0) && head_room;
+  assign ram_re         = (ram_count != '0) && (head_used - 32'(freed) < HEAD_DEPTH);
   assign head_push      = read_pending || bypass;
   assign head_push_data = read_pending ? ram_rdata : push_data;
+  assign count          = NW'(ram_count) + NW'(read_pending) + NW'(head_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -52,10 +58,10 @@ module nv_scheduler_queue #(
       read_pending <= 1'b0;
     end else begin
       if (ram_we) begin
-        write_ptr <= write_ptr + 1'b1;
+        write_ptr <= (write_ptr == AW'(DEPTH - 1)) ? '0 : write_ptr + 1'b1;
       end
       if (ram_re) begin
-        read_ptr <= read_ptr + 1'b1;
+        read_ptr <= (read_ptr == AW'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
       end
       ram_count    <= ram_count + CW'(ram_we) - CW'(ram_re);
       read_pending <= ram_re;

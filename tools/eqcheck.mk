@@ -62,3 +62,24 @@ eqcheck:
 	cd "$$(realpath $(EQCHECK_DIR))" && eqcheck --config job.yaml
 
 comma := ,
+
+# EARLIER RTL AGAINST THIS NETLIST
+# The reference of GOLDEN_ROOT (a copy of the earlier tree) against the netlist synthesized from
+# this tree, for a change of the RTL that must keep the ports cycle-exact. The job is that of
+# eqcheck, so registers are matched by function and renamed ones need no map.
+# BOX_RENAME lists old:new instance prefixes for macros that the change moved into another
+# module, applied to a copy of the netlist, since the check pairs boxes by name.
+GOLDEN_ROOT ?=
+BOX_RENAME ?=
+RENAMED_NETLIST = $(EQCHECK_DIR)-netlist/$(notdir $(NETLIST))
+GOLDEN_FILES = $(addprefix $(GOLDEN_ROOT)/,$(shell grep -v '^syn/models/' $(GOLDEN_ROOT)/rtl/nv_toe.f) \
+  $(shell grep -v '^-f ' $(GOLDEN_ROOT)/rtl/nv_toe_layout.f))
+
+.PHONY: eqcheck-golden
+eqcheck-golden:
+	test -f $(GOLDEN_ROOT)/rtl/nv_toe.f || { echo "no earlier tree in '$(GOLDEN_ROOT)'"; exit 1; }
+	mkdir -p $(dir $(RENAMED_NETLIST))
+	sed $(foreach pair,$(BOX_RENAME),-e 's/\\$(subst .,\.,$(word 1,$(subst :, ,$(pair))))\./\\$(word 2,$(subst :, ,$(pair)))./g') \
+	  -e '' $(NETLIST) > $(RENAMED_NETLIST)
+	$(MAKE) --no-print-directory -f tools/eqcheck.mk VERILOG_FILES="$(GOLDEN_FILES)" \
+	  NETLIST=$(RENAMED_NETLIST) eqcheck

@@ -22,6 +22,10 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
 
+# Each macro is moved by under half a track onto the via track above its pin column, and that
+# track is blocked there, so that its pins are entered along M4 clear of its rails.
+export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
+
 # Hold repair margin (ps)
 export HOLD_SLACK_MARGIN = 20
 

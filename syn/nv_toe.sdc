@@ -2,17 +2,29 @@
 set clk_period 3125
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# PORT CLOCK
+# Every port faces a register outside the block on the same clock tree, so the port delays count
+# from a virtual clock whose source latency stands for that tree. One value serves every unit and
+# both corners: 150 ps lies between the insertion delays of the smaller unit trees at the fast and
+# the slow corner, and a unit with a deeper tree pays for the difference in hold buffers on its
+# inputs. Before clock tree synthesis the real clock gets the same latency, so that the ports keep
+# their budget against ideal registers.
+set clk_insertion 150
+create_clock -name clk_ports -period $clk_period
+set_clock_latency -source $clk_insertion [get_clocks clk_ports]
+set_clock_latency $clk_insertion [get_clocks clk]
+
 # PORT BUDGETS
-# Every port faces a register outside the block. That logic may take a fifth of the
-# period at the slow corner, and at the fast corner a flop's clock-to-output at least.
+# The outside logic may take a fifth of the period at the slow corner, and at the fast corner a
+# flop's clock-to-output at least. The outside register needs no hold time of its own.
 set data_inputs [all_inputs -no_clocks]
 set io_max [expr {0.2 * $clk_period}]
 set io_min 20
 
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+set_input_delay -clock clk_ports -max $io_max $data_inputs
+set_input_delay -clock clk_ports -min $io_min $data_inputs
+set_output_delay -clock clk_ports -max $io_max [all_outputs]
+set_output_delay -clock clk_ports -min 0 [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

@@ -445,6 +445,24 @@ module nv_pkt_gen_read
       .out_data (data_q_head)
   );
 
+  // FIRST READ LINES
+  // The second read of a split chunk takes the page after the line of its first read, which
+  // is kept here, so that no page increment follows the queue heads.
+  line_addr_t retx_first_line;
+  line_addr_t data_first_line;
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      if (retx_q_valid) begin
+        retx_first_line <= retx_q_head.line_addr;
+      end else if (retx_bypass) begin
+        retx_first_line <= commit.line_addr;
+      end else begin
+        data_first_line <= data_q_head.line_addr;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid    <= 1'b0;
@@ -467,7 +485,7 @@ module nv_pkt_gen_read
       if (retx_q_valid) begin
         ar.id <= axi_id_of(retx_q_head.id);
         ar.addr <= {
-          retx_half2 ? next_page(retx_q_head.line_addr) : retx_q_head.line_addr, {LINE_LOG{1'b0}}
+          retx_half2 ? next_page(retx_first_line) : retx_q_head.line_addr, {LINE_LOG{1'b0}}
         };
         ar.len <= 8'(retx_half2 ? retx_q_head.lines2 : retx_q_head.lines1) - 8'd1;
       end else if (retx_bypass) begin
@@ -477,7 +495,7 @@ module nv_pkt_gen_read
       end else begin
         ar.id <= axi_id_of(data_q_head.id);
         ar.addr <= {
-          data_second ? next_page(data_q_head.line_addr) : data_q_head.line_addr, {LINE_LOG{1'b0}}
+          data_second ? next_page(data_first_line) : data_q_head.line_addr, {LINE_LOG{1'b0}}
         };
         ar.len <= 8'(data_second ? data_q_head.lines2 : data_q_head.lines1) - 8'd1;
       end

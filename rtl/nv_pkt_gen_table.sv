@@ -71,6 +71,10 @@ module nv_pkt_gen_table
   localparam int unsigned LAST_STAGE = 7;
   localparam int unsigned MASK_W = SACK_W;
   localparam int unsigned SHIFT_W = $clog2(MASK_W);
+  localparam int unsigned HIGH_W = PSN_W - SHIFT_W;
+  localparam int unsigned GROUP = 8;  // mask bits searched at once for the picked PSN
+  localparam int unsigned GROUP_LOG = $clog2(GROUP);
+  localparam int unsigned GROUPS = MASK_W / GROUP;
   localparam int unsigned TURN_SHARE = 4;  // a waiting turn takes at least one cycle in four
 
   typedef logic [QW-1:0] qidx_t;
@@ -88,6 +92,7 @@ module nv_pkt_gen_table
     psn_t               psn_a;
     psn_t               psn_b;
     psn_t               psn_c;
+    logic [HIGH_W-1:0]  psn_c_lower;   // upper bits of psn_c less the mask width
     msn_t               msn;
     slot_t              slot;
     mtu_log_t           mtu_log;
@@ -104,21 +109,21 @@ module nv_pkt_gen_table
   } t1_t;
 
   typedef struct packed {
-    nv_pg_op_e        kind;
-    qidx_t            qpn;
-    nv_pg_ctl_t       ctl;
-    nv_pg_pend_t      pend;
-    logic [LANES-1:0] lane_we;
-    nv_pg_lane_t      lane_wdata;
-    nv_pg_next_t      next;
-    logic             data_issue;
-    logic             pick;
-    logic             pick_probe;
-    sack_t            pick_bit;
-    logic             push_retx;
-    logic             has_id;
-    read_id_t         read_id;
-    psn_t             open_psn;
+    nv_pg_op_e          kind;
+    qidx_t              qpn;
+    nv_pg_ctl_t         ctl;
+    nv_pg_pend_t        pend;        // mask before the pick, on_ring as T1 found it
+    logic [LANES-1:0]   lane_we;
+    nv_pg_lane_t        lane_wdata;
+    nv_pg_next_t        next;
+    logic               data_issue;
+    logic               pick;
+    logic               pick_probe;
+    logic [SHIFT_W-1:0] pick_index;  // lowest set bit of the mask
+    logic               has_id;
+    read_id_t           read_id;
+    psn_t               open_psn;
+    logic [HIGH_W-1:0]  una_carry;   // upper bits of una plus one
   } t2_t;
 
   typedef struct packed {
@@ -159,6 +164,7 @@ module nv_pkt_gen_table
   logic                    stage_valid      [FIRST_SHADOW:LAST_STAGE];
   shadow_t                 stage            [FIRST_SHADOW:LAST_STAGE];
   nv_pg_lane_t [LANES-1:0] t2_lanes;
+  nv_pg_pend_t             t2_pend;
 
   // Last write at T2, for reads issued in the same cycle
   nv_pg_ctl_t              wb_ctl;
@@ -272,7 +278,7 @@ module nv_pkt_gen_table
 
   always_comb begin
     state_wdata.ctl  = t2.ctl;
-    state_wdata.pend = t2.pend;
+    state_wdata.pend = t2_pend;
     for (int lane = 0; lane < LANES; lane++) begin
       state_wdata.lanes[lane] = t2.lane_we[lane] ? t2.lane_wdata : t2_lanes[lane];
     end
@@ -350,6 +356,7 @@ module nv_pkt_gen_table
     t1.psn_a        <= instr.psn_a;
     t1.psn_b        <= instr.psn_b;
     t1.psn_c        <= instr.psn_c;
+    t1.psn_c_lower  <= instr.psn_c[PSN_W-1:SHIFT_W] - 1'b1;
     t1.msn          <= instr.msn;
     t1.slot         <= instr.slot;
     t1.mtu_log      <= instr.mtu_log;
@@ -389,7 +396,7 @@ module nv_pkt_gen_table
   assign fwd_t2 = t1.fwd_t2;
   assign fwd_wb = t1.fwd_wb;
   assign f_ctl  = fwd_t2 ? t2.ctl : (fwd_wb ? wb_ctl : ctl_rdata);
-  assign f_pend = fwd_t2 ? t2.pend : (fwd_wb ? wb_pend : pend_rdata);
+  assign f_pend = fwd_t2 ? t2_pend : (fwd_wb ? wb_pend : pend_rdata);
 
   always_comb begin
     if (t7_write && (t7_qpn == t1.qpn)) begin
@@ -414,47 +421,71 @@ module nv_pkt_gen_table
   end
 
   // T1 KEPT MASK
-  // Advance of una over psn_c. Each source of the forwarded una has its own subtract, and the
-  // source is selected after the compare to keep the forwarding mux out of the subtract.
-  psn_t                advance_t2;
-  psn_t                advance_wb;
-  psn_t                advance_read;
+  // Advance of una over psn_c, kept when below the mask width. The upper PSN bits are compared
+  // for equality against psn_c and psn_c less one, chosen by the borrow of the lower bits, so
+  // that no full-width subtract sits in series with the resend pick.
+  function automatic logic [SHIFT_W:0] una_advance(
+      input psn_t psn_c, input logic [HIGH_W-1:0] psn_c_lower, input psn_t una);
+    logic [SHIFT_W:0] low_diff;
+    logic             same_high;
+    low_diff = {1'b0, psn_c[SHIFT_W-1:0]} - {1'b0, una[SHIFT_W-1:0]};
+    if (low_diff[SHIFT_W]) begin
+      same_high = (psn_c_lower == una[PSN_W-1:SHIFT_W]);
+    end else begin
+      same_high = (psn_c[PSN_W-1:SHIFT_W] == una[PSN_W-1:SHIFT_W]);
+    end
+    return {same_high, low_diff[SHIFT_W-1:0]};
+  endfunction
+
+  logic  [  SHIFT_W:0] advance_t2;
+  logic  [  SHIFT_W:0] advance_wb;
+  logic  [  SHIFT_W:0] advance_read;
   logic                kept_any;
   logic  [SHIFT_W-1:0] kept_shift;
   sack_t               kept_mask;
 
-  assign advance_t2   = t1.psn_c - t2.ctl.una;
-  assign advance_wb   = t1.psn_c - wb_ctl.una;
-  assign advance_read = t1.psn_c - ctl_rdata.una;
-
-  always_comb begin
-    if (fwd_t2) begin
-      kept_any   = advance_t2 < psn_t'(MASK_W);
-      kept_shift = advance_t2[SHIFT_W-1:0];
-    end else if (fwd_wb) begin
-      kept_any   = advance_wb < psn_t'(MASK_W);
-      kept_shift = advance_wb[SHIFT_W-1:0];
-    end else begin
-      kept_any   = advance_read < psn_t'(MASK_W);
-      kept_shift = advance_read[SHIFT_W-1:0];
-    end
-  end
-
+  // Each source of the forwarded una has its own compare, selected afterwards.
+  assign advance_t2 = una_advance(t1.psn_c, t1.psn_c_lower, t2.ctl.una);
+  assign advance_wb = una_advance(t1.psn_c, t1.psn_c_lower, wb_ctl.una);
+  assign advance_read = una_advance(t1.psn_c, t1.psn_c_lower, ctl_rdata.una);
+  assign {kept_any, kept_shift} = fwd_t2 ? advance_t2 : (fwd_wb ? advance_wb : advance_read);
   assign kept_mask = kept_any ? (f_pend.mask >> kept_shift) : '0;
 
+  // The lowest set bit is searched in groups, first within each group and then across them, to
+  // keep a long priority chain out of T1.
+  function automatic logic [SHIFT_W-1:0] lowest_index(input sack_t mask);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUP_LOG-1:0] group_index[GROUPS];
+    logic [SHIFT_W-GROUP_LOG-1:0] first_group;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group]   = (mask[group*GROUP+:GROUP] != '0);
+      group_index[group] = '0;
+      for (int bit_index = GROUP - 1; bit_index >= 0; bit_index--) begin
+        if (mask[group*GROUP+bit_index]) begin
+          group_index[group] = GROUP_LOG'(bit_index);
+        end
+      end
+    end
+    first_group = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        first_group = (SHIFT_W - GROUP_LOG)'(group);
+      end
+    end
+    return {first_group, group_index[first_group]};
+  endfunction
+
   // T1 APPLY
-  nv_pg_ctl_t              n_ctl;
-  nv_pg_pend_t             n_pend;
-  logic        [LANES-1:0] n_lane_we;
-  nv_pg_lane_t             n_lane_wdata;
-  logic                    n_work;
-  logic                    n_fast;
-  logic                    n_pick;
-  logic                    n_pick_probe;
-  sack_t                   n_pick_bit;
-  logic                    n_remaining;
-  logic                    n_push_retx;
-  logic                    n_data_issue;
+  nv_pg_ctl_t                n_ctl;
+  nv_pg_pend_t               n_pend;
+  logic        [  LANES-1:0] n_lane_we;
+  nv_pg_lane_t               n_lane_wdata;
+  logic                      n_work;
+  logic                      n_fast;
+  logic                      n_pick;
+  logic                      n_pick_probe;
+  logic        [SHIFT_W-1:0] n_pick_index;
+  logic                      n_data_issue;
 
   always_comb begin
     n_ctl        = f_ctl;
@@ -499,25 +530,14 @@ module nv_pkt_gen_table
       default: ;
     endcase
 
-    // Resend pick: the probe first, then the lowest PSN
+    // Resend pick: the probe first, then the lowest PSN, whose bit is cleared at T2
     n_work       = (n_pend.mask != '0) || n_pend.probe;
     n_fast       = t1_may_fast && (int'(retx_avail) >= 1);
     n_pick       = n_ctl.enabled && n_work && ((t1.kind == OPK_RETX_TURN) || n_fast);
     n_pick_probe = n_pick && n_pend.probe;
-    n_pick_bit   = (n_pick && !n_pend.probe) ? (n_pend.mask & (~n_pend.mask + 1'b1)) : '0;
+    n_pick_index = lowest_index(n_pend.mask);
     if (n_pick_probe) begin
       n_pend.probe = 1'b0;
-    end
-    n_pend.mask = n_pend.mask & ~n_pick_bit;
-    n_remaining = (n_pend.mask != '0) || n_pend.probe;
-
-    n_push_retx = 1'b0;
-    if (t1.kind == OPK_RETX_TURN) begin
-      n_pend.on_ring = n_ctl.enabled && n_remaining;
-      n_push_retx    = n_pend.on_ring;
-    end else if (t1_may_fast && !f_pend.on_ring && n_ctl.enabled && n_remaining) begin
-      n_pend.on_ring = 1'b1;
-      n_push_retx    = 1'b1;
     end
 
     n_data_issue = (t1.kind == OPK_DATA_TURN) && f_ctl.enabled &&
@@ -547,38 +567,70 @@ module nv_pkt_gen_table
     t2.data_issue <= n_data_issue;
     t2.pick       <= n_pick;
     t2.pick_probe <= n_pick_probe;
-    t2.pick_bit   <= n_pick_bit;
-    t2.push_retx  <= t1_valid && n_push_retx;
+    t2.pick_index <= n_pick_index;
     t2.has_id     <= t1.has_id || retx_reserve_fast;
     t2.read_id    <= t1.has_id ? t1.read_id : retx_free_first;
     t2.open_psn   <= t1.psn_a;
+    t2.una_carry  <= n_ctl.una[PSN_W-1:SHIFT_W] + 1'b1;
     t2_lanes      <= f_lanes;
     wb_ctl        <= t2.ctl;
-    wb_pend       <= t2.pend;
+    wb_pend       <= t2_pend;
     wb_lane_we    <= t2.lane_we;
     wb_lane_wdata <= t2.lane_wdata;
   end
 
-  // T2 PSN OF THE TURN
-  logic [SHIFT_W-1:0] pick_index;
-  psn_t               t2_psn;
+  // T2 RESEND PICK
+  // Bit j of lower_any is set when the mask has a set bit below j. The pick clears the lowest
+  // set bit, which is the one set bit without it.
+  sack_t lower_any;
+  logic  pick_mask;
+  logic  remaining;
+  logic  push_retx;
+  psn_t  t2_psn;
 
   always_comb begin
-    pick_index = '0;
-    for (int bit_index = 0; bit_index < MASK_W; bit_index++) begin
-      if (t2.pick_bit[bit_index]) begin
-        pick_index = pick_index | SHIFT_W'(bit_index);
-      end
+    lower_any = t2.pend.mask << 1;
+    for (int span = 1; span < MASK_W; span *= 2) begin
+      lower_any = lower_any | (lower_any << span);
     end
   end
+
+  assign pick_mask = t2.pick && !t2.pick_probe;
+
+  always_comb begin
+    t2_pend   = t2.pend;
+    remaining = (t2.pend.mask != '0) || t2.pend.probe;
+    if (pick_mask) begin
+      t2_pend.mask = t2.pend.mask & lower_any;
+      remaining    = ((t2.pend.mask & lower_any) != '0) || t2.pend.probe;
+    end
+
+    push_retx = 1'b0;
+    if (t2.kind == OPK_RETX_TURN) begin
+      t2_pend.on_ring = t2.ctl.enabled && remaining;
+      push_retx       = t2_pend.on_ring;
+    end else if (((t2.kind == OPK_POST) || (t2.kind == OPK_UPDATE) || (t2.kind == OPK_PROBE)) &&
+                 !t2.pend.on_ring && t2.ctl.enabled && remaining) begin
+      t2_pend.on_ring = 1'b1;
+      push_retx       = 1'b1;
+    end
+  end
+
+  // T2 PSN OF THE TURN
+  // una is added to the index by halves, to keep loc_psn early for the lane search.
+  logic [SHIFT_W:0] psn_low;
+
+  assign psn_low = {1'b0, t2.ctl.una[SHIFT_W-1:0]} + {1'b0, t2.pick_index};
 
   always_comb begin
     if (t2.kind == OPK_DATA_TURN) begin
       t2_psn = t2.next.tx_next;
     end else if (t2.pick_probe) begin
       t2_psn = t2.pend.probe_psn;
+    end else if (psn_low[SHIFT_W]) begin
+      t2_psn = {t2.una_carry, psn_low[SHIFT_W-1:0]};
     end else begin
-      t2_psn = t2.ctl.una + psn_t'(pick_index);
+      t2_psn = {t2.ctl.una[PSN_W-1:SHIFT_W], psn_low[SHIFT_W-1:0]};
     end
   end
 
@@ -592,12 +644,13 @@ module nv_pkt_gen_table
 
   // RESEND RING
   nv_pkt_gen_ramq #(
-      .T    (qidx_t),
-      .DEPTH(NQ)
+      .T       (qidx_t),
+      .DEPTH   (NQ),
+      .LATE_POP(1'b1)
   ) u_retx_ring (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (t2_valid && t2.push_retx),
+      .in_valid (t2_valid && push_retx),
       .in_data  (t2.qpn),
       .out_valid(retx_ring_valid),
       .out_ready(pop_retx),
@@ -708,8 +761,9 @@ module nv_pkt_gen_table
   end
 
   nv_pkt_gen_ramq #(
-      .T    (qidx_t),
-      .DEPTH(NQ)
+      .T       (qidx_t),
+      .DEPTH   (NQ),
+      .LATE_POP(1'b1)
   ) u_data_ring (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -10,6 +10,7 @@ package nv_tb_completions_pkg;
   import nv_tb_recovery_pkg::*;
   import nv_tb_scale_pkg::*;
   import nv_tb_rx_rate_pkg::*;
+  import nv_tb_hot_pkg::*;
 
   localparam int CPL_WRITE_ID = 'h30;
   localparam int ENTRIES_PER_LINE = LINE_BYTES / CQE_BYTES;
@@ -29,6 +30,36 @@ package nv_tb_completions_pkg;
   int                completion_writes_open[2];      // completion bursts waiting for their response
   int                completion_writes_abandoned[2]; // of those, dropped by an engine reset
   longint unsigned   completion_beats[2];            // completion beats answered
+
+  // Every answered write beat of both memories, once the checks have started
+  class nv_tb_cq_listener extends nv_tb_write_listener;
+    virtual function void address(int engine, int id);
+      if (snoop_on && id == CPL_WRITE_ID) completion_writes_open[engine]++;
+    endfunction
+
+    virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
+      if (!snoop_on) return;
+      if (burst.id == CPL_WRITE_ID) begin
+        completion_writes_open[engine]--;
+        completion_beats[engine] += burst.beats;
+      end
+      foreach (burst.data[i]) begin
+        nv_tb_write_beat_t w;
+        w.engine = engine;
+        w.id = burst.id;
+        w.addr = burst.addr + i * LINE_BYTES;
+        w.data = burst.data[i];
+        w.strb = burst.strb[i];
+        w.error = resp != 2'b00;
+        snooped.push_back(w);
+      end
+    endfunction
+
+    virtual function void reset(int engine);
+      completion_writes_abandoned[engine] += completion_writes_open[engine];
+      completion_writes_open[engine] = 0;
+    endfunction
+  endclass
 
   // One completion entry as 32 bytes
   function automatic nv_tb_cqe_t unpack_cqe(logic [255:0] bits);
@@ -105,7 +136,7 @@ package nv_tb_completions_pkg;
     int count[2][5];
   endclass
 
-  class nv_tb_completions extends nv_tb_rx_rate;
+  class nv_tb_completions extends nv_tb_hot;
     nv_tb_cq_ring      cq_rings[int];       // key engine * 256 + CQ
     nv_tb_failed_entry failures[$];
     nv_tb_taken_qp     taken[int];          // key engine * 65536 + QPN
@@ -117,7 +148,10 @@ package nv_tb_completions_pkg;
     bit                doorbell_busy[2];    // the poller is returning slots
 
     function new();
+      nv_tb_cq_listener listener;
       super.new();
+      listener = new;
+      write_listeners.push_back(listener);
       case (test_name)
         "cq_ring_wrap", "cq_write_beat": timer_defaults(16, 64);
         "cq_rate": timer_defaults(32, 128);
@@ -489,6 +523,17 @@ package nv_tb_completions_pkg;
       join_none
     endtask
 
+    // Connections qa[i] to qb[i] with random PSNs, B's completions on cq_b
+    task open_pairs(input int qa[$], input int qb[$], input int mtu_log, input int ring_log, input int scq_a,
+                    input int rcq_a, input int cq_b);
+      foreach (qa[i]) begin
+        logic [23:0] psn_ab = $urandom;
+        logic [23:0] psn_ba = $urandom;
+        host_qp_open(1, qb[i], qa[i], mtu_log, ring_log, ring_log, psn_ba, psn_ab, cq_b, cq_b);
+        host_qp_open(0, qa[i], qb[i], mtu_log, ring_log, ring_log, psn_ab, psn_ba, scq_a, rcq_a);
+      end
+    endtask
+
     // POSTING
     // Every post carries a random 64-bit wr_id. A post waits until the
     // entries outstanding on its CQ leave room for its completion, as
@@ -728,12 +773,7 @@ package nv_tb_completions_pkg;
       cq_create(1, 0, 10);
       cq_create(0, 6, 3, 256, 1);
       r = ring(0, 6);
-      foreach (qa[i]) begin
-        logic [23:0] psn_ab = $urandom;
-        logic [23:0] psn_ba = $urandom;
-        host_qp_open(1, qb[i], qa[i], 11, 4, 4, psn_ba, psn_ab, 0, 0);
-        host_qp_open(0, qa[i], qb[i], 11, 4, 4, psn_ab, psn_ba, 6, 6);
-      end
+      open_pairs(qa, qb, 11, 4, 6, 6, 0);
 
       // First pass: 18 completions for 8 slots
       overrun_round(qa, qb, 3, 1);
@@ -809,12 +849,7 @@ package nv_tb_completions_pkg;
       cq_create(1, 0, 10);
       cq_create(0, 3, 6);
       r = ring(0, 3);
-      foreach (qa[i]) begin
-        logic [23:0] psn_ab = $urandom;
-        logic [23:0] psn_ba = $urandom;
-        host_qp_open(1, qb[i], qa[i], 10, 4, 4, psn_ba, psn_ab, 0, 0);
-        host_qp_open(0, qa[i], qb[i], 10, 4, 4, psn_ab, psn_ba, 3, 3);
-      end
+      open_pairs(qa, qb, 10, 4, 3, 3, 0);
       get_store(0).add_error_range(r.base + LINE_BYTES, r.base + 2 * LINE_BYTES, 1, CPL_WRITE_ID, 1);
       range = get_store(0).err_ranges[$];
 
@@ -1114,12 +1149,7 @@ package nv_tb_completions_pkg;
       cq_create(1, 0, 15);
       cq_create(0, 6, 15, 0, 1);
       r = ring(0, 6);
-      foreach (qa[i]) begin
-        logic [23:0] psn_ab = $urandom;
-        logic [23:0] psn_ba = $urandom;
-        host_qp_open(1, qb[i], qa[i], 12, 12, 12, psn_ba, psn_ab, 0, 0);
-        host_qp_open(0, qa[i], qb[i], 12, 12, 12, psn_ab, psn_ba, 6, 6);
-      end
+      open_pairs(qa, qb, 12, 12, 6, 6, 0);
 
       // Receives of each round ahead of its sends
       for (int m = 0; m < per_queue; m += batch) begin
@@ -1187,12 +1217,7 @@ package nv_tb_completions_pkg;
       cq_create(0, 1, 8);
       cq_create(0, 2, 8);
       cq_create(1, 1, 10);
-      foreach (qa[i]) begin
-        logic [23:0] psn_ab = $urandom;
-        logic [23:0] psn_ba = $urandom;
-        host_qp_open(1, qb[i], qa[i], 10, 6, 6, psn_ba, psn_ab, 1, 1);
-        host_qp_open(0, qa[i], qb[i], 10, 6, 6, psn_ab, psn_ba, 1, 2);
-      end
+      open_pairs(qa, qb, 10, 6, 1, 2, 1);
 
       // Everything posted at once, receives first
       begin
@@ -1275,12 +1300,7 @@ package nv_tb_completions_pkg;
       end
       foreach (qb[i]) host_qp_reset(1, qb[i]);
       foreach (qb[i]) wait_qp_state(1, qb[i], QP_STATE_RESET);
-      foreach (qa[i]) begin
-        logic [23:0] psn_ab = $urandom;
-        logic [23:0] psn_ba = $urandom;
-        host_qp_open(1, qb[i], qa[i], 10, 6, 6, psn_ba, psn_ab, 1, 1);
-        host_qp_open(0, qa[i], qb[i], 10, 6, 6, psn_ab, psn_ba, 1, 2);
-      end
+      open_pairs(qa, qb, 10, 6, 1, 2, 1);
       for (int m = 0; m < 4 * qa.size(); m++) begin
         int i = m % qa.size();
         int src = m / qa.size() % 2;
@@ -1354,114 +1374,3 @@ package nv_tb_completions_pkg;
   endclass
 
 endpackage
-
-// Taps the write channels of one host memory for the completion tests
-module nv_tb_cq_tap
-  import nv_tb_pkg::*;
-  import nv_tb_completions_pkg::*;
-#(
-  parameter int ENGINE = 0
-) (
-  input logic          clk,
-  input logic          rst_n,
-  input logic          awvalid,
-  input logic          awready,
-  input logic [5:0]    awid,
-  input logic [63:0]   awaddr,
-  input logic [7:0]    awlen,
-  input logic          wvalid,
-  input logic          wready,
-  input logic [1023:0] wdata,
-  input logic [127:0]  wstrb,
-  input logic          bvalid,
-  input logic          bready,
-  input logic [5:0]    bid,
-  input logic [1:0]    bresp
-);
-
-  typedef struct {
-    int              id;
-    longint unsigned addr;
-    int              beats;
-    logic [1023:0]   data[$];
-    logic [127:0]    strb[$];
-  } burst_t;
-
-  burst_t addresses[$];         // address taken, data not complete, in AW order
-  logic [1023:0] data_q[$];     // data beats ahead of their address
-  logic [127:0] strb_q[$];
-  burst_t waiting[int][$];      // complete, waiting for the response, by ID
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      addresses.delete();
-      data_q.delete();
-      strb_q.delete();
-      waiting.delete();
-      completion_writes_abandoned[ENGINE] += completion_writes_open[ENGINE];
-      completion_writes_open[ENGINE] = 0;
-    end else if (snoop_on) begin
-      if (awvalid && awready) begin
-        burst_t b;
-        if (awid == CPL_WRITE_ID) completion_writes_open[ENGINE]++;
-        b.id = awid;
-        b.addr = {awaddr[63:7], 7'd0};
-        b.beats = awlen + 1;
-        addresses.push_back(b);
-      end
-      if (wvalid && wready) begin
-        data_q.push_back(wdata);
-        strb_q.push_back(wstrb);
-      end
-
-      // Write data follows the address order
-      while (addresses.size() != 0 && data_q.size() != 0) begin
-        addresses[0].data.push_back(data_q.pop_front());
-        addresses[0].strb.push_back(strb_q.pop_front());
-        if (addresses[0].data.size() == addresses[0].beats) begin
-          automatic burst_t b = addresses.pop_front();
-          waiting[b.id].push_back(b);
-        end
-      end
-
-      if (bvalid && bready && waiting.exists(bid) && waiting[bid].size() != 0) begin
-        automatic burst_t b = waiting[bid].pop_front();
-        if (b.id == CPL_WRITE_ID) begin
-          completion_writes_open[ENGINE]--;
-          completion_beats[ENGINE] += b.beats;
-        end
-        foreach (b.data[i]) begin
-          nv_tb_write_beat_t w;
-          w.engine = ENGINE;
-          w.id = b.id;
-          w.addr = b.addr + i * LINE_BYTES;
-          w.data = b.data[i];
-          w.strb = b.strb[i];
-          w.error = bresp != 2'b00;
-          snooped.push_back(w);
-        end
-      end
-    end
-  end
-
-endmodule
-
-bind nv_tb_axi_mem nv_tb_cq_tap #(
-  .ENGINE (ENGINE)
-) u_cq_tap (
-  .clk     (clk),
-  .rst_n   (rst_n),
-  .awvalid (awvalid),
-  .awready (awready),
-  .awid    (awid),
-  .awaddr  (awaddr),
-  .awlen   (awlen),
-  .wvalid  (wvalid),
-  .wready  (wready),
-  .wdata   (wdata),
-  .wstrb   (wstrb),
-  .bvalid  (bvalid),
-  .bready  (bready),
-  .bid     (bid),
-  .bresp   (bresp)
-);

@@ -621,10 +621,34 @@ package nv_tb_model_pkg;
     return model;
   endfunction
 
+  // WRITE BURSTS OF THE MEMORY TAP
+  typedef struct {
+    int              id;
+    longint unsigned addr;
+    int              beats;
+    logic [1023:0]   data[$];
+    logic [127:0]    strb[$];
+  } nv_tb_burst_t;
+
+  // The tap reports each write burst to the model and then to every listener
+  class nv_tb_write_listener;
+    virtual function void address(int engine, int id);
+    endfunction
+
+    virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
+    endfunction
+
+    virtual function void reset(int engine);
+    endfunction
+  endclass
+
+  nv_tb_write_listener write_listeners[$];
+
 endpackage
 
-// Reports every AXI burst of one host memory answered with an error to the model
-module nv_tb_error_tap
+// Rebuilds the bursts of one host memory: failed transfers go to the model,
+// every write burst at its response to the listeners
+module nv_tb_mem_tap
   import nv_tb_pkg::*;
   import nv_tb_model_pkg::*;
 #(
@@ -666,23 +690,21 @@ module nv_tb_error_tap
     int              id;
     longint unsigned addr;
     int              beats;
-    logic [1023:0]   data[$];
-    logic [127:0]    strb[$];
     bit              error;
-  } burst_t;
+  } read_t;
 
-  burst_t        addresses[$];   // write address taken, data not complete, in AW order
+  nv_tb_burst_t  addresses[$];   // write address taken, data not complete, in AW order
   logic [1023:0] data_q[$];      // write data ahead of its address
   logic [127:0]  strb_q[$];
-  burst_t        writes[int][$]; // complete writes by ID, waiting for the response
-  burst_t        reads[int][$];  // reads by ID, waiting for the last beat
+  nv_tb_burst_t  writes[int][$]; // complete writes by ID, waiting for the response
+  read_t         reads[int][$];  // reads by ID, waiting for the last beat
 
   // FLUSHED, or the error status the drain gives the oldest send
   function automatic bit drain_entry(logic [255:0] bits);
     return bits[135:128] == ST_FLUSHED || (!bits[136] && bits[135:128] == ST_RETRY_EXCEEDED);
   endfunction
 
-  function automatic void write_failed(int id, burst_t b);
+  function automatic void write_failed(int id, nv_tb_burst_t b);
     nv_tb_model m = get_model();
     if (id == COMPLETION_WRITE_ID) begin
       bit qp_seen[int];
@@ -712,7 +734,7 @@ module nv_tb_error_tap
     end
   endfunction
 
-  function automatic void read_failed(int id, burst_t b);
+  function automatic void read_failed(int id, read_t b);
     nv_tb_model m = get_model();
     if (id <= LAST_PAYLOAD_READ_ID) m.payload_read_failed(ENGINE, b.addr, b.addr + LINE_BYTES * b.beats);
     else if (id == READBACK_ID) m.readback_errors[ENGINE]++;
@@ -725,34 +747,38 @@ module nv_tb_error_tap
       strb_q.delete();
       writes.delete();
       reads.delete();
+      foreach (write_listeners[i]) write_listeners[i].reset(ENGINE);
     end else begin
       if (awvalid && awready) begin
-        burst_t b;
+        nv_tb_burst_t b;
         b.id = awid;
         b.addr = {awaddr[63:7], 7'd0};
         b.beats = awlen + 1;
-        b.error = 0;
         addresses.push_back(b);
+        foreach (write_listeners[i]) write_listeners[i].address(ENGINE, awid);
       end
       if (wvalid && wready) begin
         data_q.push_back(wdata);
         strb_q.push_back(wstrb);
       end
+
+      // Write data follows the address order
       while (addresses.size() != 0 && data_q.size() != 0) begin
         addresses[0].data.push_back(data_q.pop_front());
         addresses[0].strb.push_back(strb_q.pop_front());
         if (addresses[0].data.size() == addresses[0].beats) begin
-          automatic burst_t b = addresses.pop_front();
+          automatic nv_tb_burst_t b = addresses.pop_front();
           writes[b.id].push_back(b);
         end
       end
       if (bvalid && bready && writes.exists(bid) && writes[bid].size() != 0) begin
-        automatic burst_t b = writes[bid].pop_front();
+        automatic nv_tb_burst_t b = writes[bid].pop_front();
         if (bresp != 2'b00) write_failed(bid, b);
+        foreach (write_listeners[i]) write_listeners[i].response(ENGINE, b, bresp);
       end
 
       if (arvalid && arready) begin
-        burst_t b;
+        read_t b;
         b.id = arid;
         b.addr = {araddr[63:7], 7'd0};
         b.beats = arlen + 1;
@@ -762,7 +788,7 @@ module nv_tb_error_tap
       if (rvalid && rready && reads.exists(rid) && reads[rid].size() != 0) begin
         if (rresp != 2'b00) reads[rid][0].error = 1;
         if (rlast) begin
-          automatic burst_t b = reads[rid].pop_front();
+          automatic read_t b = reads[rid].pop_front();
           if (b.error) read_failed(rid, b);
         end
       end
@@ -771,9 +797,9 @@ module nv_tb_error_tap
 
 endmodule
 
-bind nv_tb_axi_mem nv_tb_error_tap #(
+bind nv_tb_axi_mem nv_tb_mem_tap #(
   .ENGINE (ENGINE)
-) u_error_tap (
+) u_mem_tap (
   .clk     (clk),
   .rst_n   (rst_n),
   .awvalid (awvalid),

@@ -7,7 +7,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | File | Contents |
 | --- | --- |
 | `nv_tb_pkg.sv` | register map, sparse memory store with write regions, completion decode |
-| `nv_tb_model.sv` | reference model: completions, receive buffers, wire check of every frame |
+| `nv_tb_model.sv` | reference model: completions, receive buffers, wire check of every frame, and the tap on each memory that rebuilds every burst for the model and hands write bursts to listeners |
 | `nv_tb_axil.sv` | AXI4-Lite master: `reg_write`, `reg_read` with response check |
 | `nv_tb_host.sv` | host operations `qp_open`, `post_send`, `post_recv`, `poll_cq`, `qp_error`, `qp_reset`, `cq_setup` |
 | `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, and a filter hook with which a test drops, delays or holds chosen frames |
@@ -17,7 +17,8 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, and events at every spacing |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
-| `nv_tb_completions.sv` | completion ring tests with their own poller and a tap on the write channels of each memory, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, and an engine reset with completion writes open |
+| `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
+| `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, and an engine reset with completion writes open |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
@@ -68,6 +69,8 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+CQ_MESSAGES=` | 400, 66,560 | messages of `cq_ring_wrap`, zero-length messages of `cq_index_wrap` |
 | `+CQ_PER_QUEUE=` | 4, 24 | sends a QP of `cq_write_beat`, messages a QP and direction of `cq_engine_reset` |
 | `+CQ_QPS=`, `+CQ_ROUNDS=` | 64, 4 | QP pairs and rounds of four messages of `cq_rate` |
+| `+HOT_MESSAGES=`, `+HOT_PACE=`, `+HOT_MTU_LOG=` | 32, 1, 8 | 64 KB messages of a hot QP, frames released no faster than 200 Gb/s, hot MTU of `hot_quiet` |
+| `+QUIET_QPS=`, `+QUIET_PER_QP=`, `+QUIET_GAP=` | 63, 8, 40 | quiet QPs of `hot_quiet`, their messages each, mean cycles between quiet posts |
 | `+VERBOSE=1` | 0 | print every completion |
 
 ## Model choices

@@ -204,9 +204,10 @@ the README.
      - Errors enter the QP pipeline ahead of every other request, one a
        cycle, and the completion writer and the fetch hold theirs until
        taken, so nothing is queued. A failed completion write is written
-       again, with DMA_ERROR on the first entry of each QP in it. The drain
-       writes its error status only when no send completion of the QP
-       carries DMA_ERROR already.
+       again, with DMA_ERROR only on the entry whose error takes its QP out
+       of ready, and a rewrite that fails as well sets the ring's lost flag
+       in ``CQ_STAT``. The drain writes its error status only when no send
+       completion of the QP carries DMA_ERROR already.
      - ``host_if`` unit test (errors on 64 QPs in one burst, failed wr_id
        read, failed completion write), ``cmpl_writer``, ``cq_write_beat``
    * - 25

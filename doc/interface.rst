@@ -410,7 +410,7 @@ accepted or refused, so ``QP_CMD_STATUS`` read after it gives the result.
      - CQ_CMD
      - WO
      - bits 7:0 CQ: takes the base and size above, clears its indices and
-       overrun flag, phase 1
+       its overrun and lost flags, phase 1
    * - 0x190
      - CQ_STAT_SEL
      - WO
@@ -418,7 +418,8 @@ accepted or refused, so ``QP_CMD_STATUS`` read after it gives the result.
    * - 0x194
      - CQ_STAT
      - RO
-     - bit 0 overrun, bits 31:16 producer index
+     - bit 0 overrun, bit 1 lost (an entry stayed unwritten), bits 31:16
+       producer index
 
 A CQ must be set up before a QP that names it is opened.
 
@@ -616,9 +617,10 @@ completions in order: for an error, the status (RETRY_EXCEEDED or
 DMA_ERROR) for the oldest uncompleted send entry, and FLUSHED for every
 other posted send entry and every posted receive entry that has not
 completed; for a reset, FLUSHED for all of them. A completion write that
-fails is written again. The first entry of each QP in it carries DMA_ERROR,
-and the other entries their own status. When that entry is a send, the drain
-writes FLUSHED for the oldest uncompleted send entry as well. Then the QP is in error (or in
+fails is written again. The entry whose error takes its QP out of ready
+carries DMA_ERROR, and every other entry its own status, so a QP reports a
+write failure once. When that entry is a send, the drain writes FLUSHED for
+the oldest uncompleted send entry as well. Then the QP is in error (or in
 reset after qp_reset). No write for the QP reaches host
 memory after its FLUSHED completions.
 
@@ -642,6 +644,10 @@ Where requests meet
    * - Completion ring full
      - the completion is dropped, the ring's overrun flag set and counted;
        the engine goes on
+   * - A completion write and its rewrite both fail
+     - the slot stays unwritten and the ring's lost flag is set; later
+       completions go to their own slots, and software skips a stale slot
+       at its consumer index once a later slot holds a new entry
    * - qp_open on a QP not in reset, qp_reset on a QP in reset or draining
      - refused, QP_CMD_STATUS bit 1, HI_CMD_REFUSED
    * - Frame for a QP in draining

@@ -595,15 +595,27 @@ error with the cause. A DMA_ERROR receive completion is the one error
 completion on the receive queue.
 
 A completion entry whose write gets an error response is written once more,
-to the same slot and with DMA_ERROR, because software polls the slots in
-order and would otherwise wait on that slot for ever. New jobs wait until the
-rewrite is in the completion writer, and the drain counts the entry done when
-the rewrite is. A rewrite that fails as well leaves the slot unwritten. A
-failed write counts once in ``HI_AXI_ERROR``. Only the first entry of each
-QP in a failed write, whether a send or a receive, and no drain entry, is
-written again with DMA_ERROR. The others are written again with their own
-status, so one failed write gives a QP at most one error completion. Two
-failed writes that hold entries of one QP give it two.
+to the same slot, because software polls the slots in order and would
+otherwise wait on that slot for ever. The completion writer hands the error
+to the QP pipeline, which answers two cycles later whether the QP was ready.
+Only the entry whose error finds its QP ready, and so sends it to draining,
+is written again with DMA_ERROR. Every other failed entry is written again
+with its own status, so a QP reports a write failure once, whether its
+entries share one failed write or lie in several, and no drain entry gets
+DMA_ERROR. A send written again with DMA_ERROR is the QP's error completion
+on the send queue, so the drain writes FLUSHED for the oldest uncompleted
+send entry. New jobs wait until the rewrite is in the completion writer, and
+the drain counts the entry done when the rewrite is. A failed write counts
+once in ``HI_AXI_ERROR``.
+
+A rewrite that fails as well leaves the slot unwritten. Its QP is draining
+by then, through the first error of this entry or an earlier cause, and
+needs nothing more. The completion writer sets the ring's lost flag in
+``CQ_STAT``, which only ``CQ_CMD`` clears, and the failure counts in
+``HI_AXI_ERROR``. The later completions of the ring are written to their own
+slots in order, and the lost slot keeps its old phase. Software that finds
+the lost flag set, and the slot at its consumer index stale while a later
+slot holds a new entry, skips that slot.
 
 AXI arbitration: read addresses of the generator and the host interface
 round robin, write bursts of placement and the host interface round robin

@@ -214,7 +214,8 @@ package nv_tb_completions_pkg;
     // slot software has returned, a failed entry comes back once, and nothing
     // else lands in a ring. Of the entries of one failed write, the first of
     // each QP comes back with DMA_ERROR unless the drain wrote it (FLUSHED or
-    // a send's RETRY_EXCEEDED), and every other one with its own status.
+    // a send's RETRY_EXCEEDED) or an earlier write of the QP failed, and every
+    // other one with its own status.
     function nv_tb_cq_ring ring_at(int e, longint unsigned addr);
       foreach (cq_rings[key])
         if (cq_rings[key].engine == e && cq_rings[key].holds(addr)) return cq_rings[key];
@@ -258,7 +259,8 @@ package nv_tb_completions_pkg;
           nv_tb_failed_entry f = beat_failures[i];
           nv_tb_cq_ring r = ring(f.engine, f.cq);
           f.beat_entries = entries;
-          f.rewrite_status = qp_seen.exists(f.entry.qpn) || drain_entry(f.entry) ? f.entry.status : ST_DMA_ERROR;
+          f.rewrite_status = qp_seen.exists(f.entry.qpn) || taken.exists(f.engine * 65536 + f.entry.qpn) ||
+                             drain_entry(f.entry) ? f.entry.status : ST_DMA_ERROR;
           qp_seen[f.entry.qpn] = 1;
           r.failed_status[f.slot] = f.rewrite_status;
           take_over(f.engine, f.entry, f.rewrite_status);

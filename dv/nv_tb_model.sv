@@ -82,6 +82,7 @@ package nv_tb_model_pkg;
     longint unsigned scramble_limit = 64'd1 << 20;
     int              verbose;
     int              failed_completion[string];   // status of the rewrite, by engine/QPN/recv/index
+    bit              completion_failed_qp[string]; // a completion write failed since the open, by engine/QPN
     int              readback_errors[2];          // wr_id reads answered with an error
 
     function new();
@@ -107,6 +108,7 @@ package nv_tb_model_pkg;
                              engine, qpn, qp.sq_pending.size(), qp.rq_pending.size()));
         qp.incarnation++;
       end
+      completion_failed_qp.delete($sformatf("%0d/%0d", engine, qpn));
       qp.engine = engine;
       qp.qpn = qpn;
       qp.peer_engine = 1 - engine;
@@ -184,7 +186,8 @@ package nv_tb_model_pkg;
     // FAILED TRANSFERS
     // The error tap reports every burst answered with an error, and the model
     // ties it to the entry that must carry DMA_ERROR: the first entry of each
-    // QP in a failed completion write unless the drain wrote it, the receive
+    // QP in a failed completion write unless the drain wrote it or an earlier
+    // completion write of the QP failed, the receive
     // entry whose buffer took the failed write, or the send entry whose
     // message could not be read. The other entries of a failed completion
     // write are written again with their own status.
@@ -199,6 +202,7 @@ package nv_tb_model_pkg;
     function void completion_write_failed(int engine, logic [255:0] bits, int rewrite_status);
       nv_tb_qp qp = find(engine, int'(bits[127:112]));
       failed_completion[entry_key(engine, bits[127:112], bits[136], bits[111:96])] = rewrite_status;
+      completion_failed_qp[$sformatf("%0d/%0d", engine, int'(bits[127:112]))] = 1;
       if (qp != null) error_drain(qp);
     endfunction
 
@@ -713,7 +717,8 @@ module nv_tb_mem_tap
           if (b.strb[i][CQE_BYTES * k +: CQE_BYTES] == '1) begin
             logic [255:0] bits = b.data[i][256 * k +: 256];
             int qpn = int'(bits[127:112]);
-            int status = qp_seen.exists(qpn) || drain_entry(bits) ? int'(bits[135:128]) : ST_DMA_ERROR;
+            int status = qp_seen.exists(qpn) || m.completion_failed_qp.exists($sformatf("%0d/%0d", ENGINE, qpn)) ||
+                         drain_entry(bits) ? int'(bits[135:128]) : ST_DMA_ERROR;
 
             // A rewrite that fails leaves its slot unwritten and takes no turn
             if (m.failed_completion.exists(m.entry_key(ENGINE, qpn, bits[136], bits[111:96]))) continue;

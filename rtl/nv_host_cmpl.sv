@@ -25,6 +25,7 @@ module nv_host_cmpl
     input  cqn_t   cq_stat_cqn,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic   cq_stat_overrun,
+    output logic   cq_stat_lost,
     output idx_t   cq_stat_pi,
 
     // Jobs
@@ -36,7 +37,8 @@ module nv_host_cmpl
     output logic err_valid,
     input  logic err_ready,
     output qpn_t err_qpn,
-    output logic err_send,    // the entry is a send, written with DMA_ERROR by its rewrite
+    output logic err_send,
+    input  logic err_first,   // two cycles after an error is taken: its QP was ready
 
     // AXI
     output logic cpl_ar_valid,
@@ -83,11 +85,12 @@ module nv_host_cmpl
 
   typedef logic [TRK_PW-1:0] trk_ptr_t;
 
-  typedef enum logic [1:0] {
-    CQ_OP_JOB = 2'd0,
-    CQ_OP_SETUP = 2'd1,
-    CQ_OP_DOORBELL = 2'd2,
-    CQ_OP_REWRITE = 2'd3
+  typedef enum logic [2:0] {
+    CQ_OP_JOB = 3'd0,
+    CQ_OP_SETUP = 3'd1,
+    CQ_OP_DOORBELL = 3'd2,
+    CQ_OP_REWRITE = 3'd3,
+    CQ_OP_LOST = 3'd4
   } cq_op_e;
 
   typedef struct packed {
@@ -96,10 +99,12 @@ module nv_host_cmpl
     idx_t                   pi;
     idx_t                   ci;
     logic                   overrun;
+    logic                   lost;
   } cq_state_t;
 
   typedef struct packed {
     logic overrun;
+    logic lost;
     idx_t pi;
   } cq_stat_t;
 
@@ -193,31 +198,39 @@ module nv_host_cmpl
   end
 
   // REWRITE
-  // An entry whose write failed is written once more, to the same slot and with DMA_ERROR,
-  // because software polls the slots in order and would wait on the hole for ever. The
-  // rewrite goes into the pipeline after register commands and ahead of new jobs.
-  logic                   rw_valid;
-  logic                   rw_due;  // a failed write waits at the done stage
-  job_t                   rw_job;
-  logic [SLOT_ADDR_W-1:0] rw_slot;
-  logic                   rw_phase;
+  // An entry whose write failed is written once more, to the same slot, because software
+  // polls the slots in order and would wait on the hole for ever. It carries DMA_ERROR when
+  // the QP pipeline answers that its error found the QP ready, so a QP reports one write
+  // failure. The rewrite goes into the pipeline after register commands and ahead of new
+  // jobs, once the answer is in. A rewrite that fails as well marks its CQ lost.
+  logic                       rw_valid;
+  logic                       rw_due;  // a failed write waits at the done stage
+  logic     [            1:0] rw_wait;  // cycles until the QP pipeline answers
+  job_t                       rw_job;
+  logic     [SLOT_ADDR_W-1:0] rw_slot;
+  logic                       rw_phase;
+  logic                       lost_valid;
+  logic                       lost_due;  // a failed rewrite waits at the done stage
+  cqn_t                       lost_cqn;
 
   // S0: ADMIT AND READ CQ STATE
-  logic                   s0_cmd;
-  logic                   s0_rewrite;
-  logic                   s0_job;
-  logic                   s0_valid;
-  cqn_t                   s0_cqn;
-  logic [       TRK_PW:0] inflight;  // admitted jobs not yet done
-  logic                   trk_free;
+  logic                       s0_cmd;
+  logic                       s0_rewrite;
+  logic                       s0_lost;
+  logic                       s0_job;
+  logic                       s0_valid;
+  cqn_t                       s0_cqn;
+  trk_ptr_t                   inflight;  // admitted jobs not yet done
+  logic                       trk_free;
 
   assign trk_free   = (32'(inflight) < TRK_DEPTH);
-  assign job_ready  = init_done && !cmd_valid && trk_free && !rw_valid && !rw_due;
+  assign job_ready  = init_done && !cmd_valid && trk_free && !rw_valid && !rw_due && !lost_valid;
   assign s0_cmd     = cmd_valid && init_done;
-  assign s0_rewrite = rw_valid && init_done && !cmd_valid && trk_free;
+  assign s0_rewrite = rw_valid && (rw_wait == '0) && init_done && !cmd_valid && trk_free;
+  assign s0_lost    = lost_valid && init_done && !cmd_valid && !s0_rewrite;
   assign s0_job     = job_valid && job_ready;
-  assign s0_valid   = s0_cmd || s0_rewrite || s0_job;
-  assign s0_cqn     = s0_cmd ? cmd_cqn : s0_rewrite ? rw_job.cqn : job.cqn;
+  assign s0_valid   = s0_cmd || s0_rewrite || s0_lost || s0_job;
+  assign s0_cqn     = s0_cmd ? cmd_cqn : s0_rewrite ? rw_job.cqn : s0_lost ? lost_cqn : job.cqn;
 
   logic                     s1_valid;
   cq_op_e                   s1_op;
@@ -251,6 +264,8 @@ module nv_host_cmpl
       s1_rw_phase <= rw_phase;
       if (s0_rewrite) begin
         s1_op <= CQ_OP_REWRITE;
+      end else if (s0_lost) begin
+        s1_op <= CQ_OP_LOST;
       end else if (!s0_cmd) begin
         s1_op <= CQ_OP_JOB;
       end else if (cmd_setup) begin
@@ -298,11 +313,15 @@ module nv_host_cmpl
         s1_next.pi       = '0;
         s1_next.ci       = '0;
         s1_next.overrun  = 1'b0;
+        s1_next.lost     = 1'b0;
       end
       CQ_OP_DOORBELL: begin
         s1_next.ci = s1_ci;
       end
       CQ_OP_REWRITE: begin
+      end
+      CQ_OP_LOST: begin
+        s1_next.lost = 1'b1;
       end
       default: begin
         if (s1_full) begin
@@ -318,6 +337,7 @@ module nv_host_cmpl
   assign st_waddr           = init_done ? s1_cqn[CQ_AW-1:0] : sweep_addr;
   assign st_wdata           = init_done ? s1_next : '0;
   assign stat_wdata.overrun = st_wdata.overrun;
+  assign stat_wdata.lost    = st_wdata.lost;
   assign stat_wdata.pi      = st_wdata.pi;
 
   always_ff @(posedge clk) begin
@@ -356,6 +376,7 @@ module nv_host_cmpl
   );
 
   assign cq_stat_overrun = stat_rdata.overrun;
+  assign cq_stat_lost    = stat_rdata.lost;
   assign cq_stat_pi      = stat_rdata.pi;
 
   // S2: SLOT ADDRESS AND TRACKER ALLOCATION
@@ -800,9 +821,7 @@ module nv_host_cmpl
   // DONE
   // A failed job waits here until the QP pipeline takes its error, and a failed write also
   // until the rewrite before it has gone in. The done of a failed write comes with its
-  // rewrite. A failed write counts once, with the last of its entries. Its first entry of each
-  // QP is written again with DMA_ERROR, and further entries of that QP with their own status,
-  // so the QP has one error completion. A job with both a read
+  // rewrite. A failed write counts once, with the last of its entries. A job with both a read
   // and a write error counts two responses, so the next done waits one cycle for the second
   // pulse.
   logic done_pending;
@@ -817,17 +836,15 @@ module nv_host_cmpl
   logic done_q_read_err;
   logic done_q_write_err;
   logic done_q_last;  // last entry of its write
-  logic done_repeat;  // the QP already failed earlier in this write
   logic extra_err;
-  logic seen_valid[CQE_LANES-1];
-  qpn_t seen_qpn[CQE_LANES-1];
 
   assign done_pending = (head != tail);
   assign done_drop    = dropped[head[TRK_AW-1:0]];
   assign done_acked   = (wr_acked != wr_retired);
   assign rw_due       = done_q_valid && done_q_write_err && !job_rdata.rewrite;
+  assign lost_due     = done_q_valid && done_q_write_err && job_rdata.rewrite;
   assign done_err     = done_q_valid && !job_rdata.rewrite && (done_q_read_err || done_q_write_err);
-  assign done_wait    = rw_due && rw_valid;
+  assign done_wait    = (rw_due && rw_valid) || (lost_due && lost_valid);
   assign done_retire  = done_q_valid && !done_wait && (!done_err || err_ready);
   assign done_free    = !done_q_valid || done_retire;
   assign done_double  = done_retire && done_q_read_err && done_q_write_err && done_q_last;
@@ -850,7 +867,7 @@ module nv_host_cmpl
       if (done_issue && !done_drop && wr_last[head[TRK_AW-1:0]]) begin
         wr_retired <= wr_retired + 1'b1;
       end
-      inflight <= inflight + (TRK_PW + 1)'(s0_job || s0_rewrite) - (TRK_PW + 1)'(done_issue);
+      inflight <= inflight + trk_ptr_t'(s0_job || s0_rewrite) - trk_ptr_t'(done_issue);
       if (done_free) begin
         done_q_valid     <= done_issue;
         done_q_read_err  <= done_issue && !done_drop && rd_err[head[TRK_AW-1:0]];
@@ -861,146 +878,110 @@ module nv_host_cmpl
     end
   end
 
-  always_comb begin
-    done_repeat = 1'b0;
-    for (int i = 0; i < CQE_LANES - 1; i++) begin
-      done_repeat = done_repeat || (seen_valid[i] && (seen_qpn[i] == job_rdata.job.qpn));
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < CQE_LANES - 1; i++) begin
-        seen_valid[i] <= 1'b0;
+      rw_valid   <= 1'b0;
+      rw_wait    <= '0;
+      lost_valid <= 1'b0;
+    end else begin
+      rw_wait <= {rw_wait[0], done_retire && rw_due};
+      if (done_retire && rw_due) begin
+        rw_valid <= 1'b1;
+      end else if (s0_rewrite) begin
+        rw_valid <= 1'b0;
       end
-    end else if (done_retire && done_q_last) begin
-      for (int i = 0; i < CQE_LANES - 1; i++) begin
-        seen_valid[i] <= 1'b0;
+      if (done_retire && lost_due) begin
+        lost_valid <= 1'b1;
+      end else if (s0_lost) begin
+        lost_valid <= 1'b0;
       end
-    end else if (rw_due && done_retire && !done_repeat) begin
-      for (int i = 0; i < CQE_LANES - 1; i++) begin
-        if (!seen_valid[i] && ((i == 0) || seen_valid[i-1])) begin
-          seen_valid[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rw_due && done_retire && !done_repeat) begin
-      for (int i = 0; i < CQE_LANES - 1; i++) begin
-        if (!seen_valid[i] && ((i == 0) || seen_valid[i-1])) begin
-          seen_qpn[i] <= job_rdata.job.qpn;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rw_valid <= 1'b0;
-    end else if (done_retire && rw_due) begin
-      rw_valid <= 1'b1;
-    end else if (s0_rewrite) begin
-      rw_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (done_retire && rw_due) begin
-      rw_job <= job_rdata.job;
-      rw_job.status <= (job_rdata.job.read_back || done_repeat) ? job_rdata.job.status :
-                       ST_DMA_ERROR;
-      rw_slot <= job_rdata.slot_addr;
+      rw_job   <= job_rdata.job;
+      rw_slot  <= job_rdata.slot_addr;
       rw_phase <= job_rdata.phase;
+    end else if (rw_wait[1] && err_first) begin
+      rw_job.status <= ST_DMA_ERROR;
+    end
+    if (done_retire && lost_due) begin
+      lost_cqn <= job_rdata.job.cqn;
     end
   end
 
-  // A failed send entry outside a drain is written with DMA_ERROR by its rewrite.
   assign done_valid = done_retire && !rw_due;
   assign done = job_rdata.job;
   assign err_valid = done_err && !done_wait;
   assign err_qpn = job_rdata.job.qpn;
-  assign err_send = !job_rdata.job.is_recv && !job_rdata.job.read_back && !done_repeat;
+  assign err_send = !job_rdata.job.is_recv;
   assign cnt_axi_error = (done_retire && (done_q_read_err || (done_q_write_err && done_q_last))) ||
                          extra_err;
 
 `ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  property held(valid, ready, data);
+    valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
   // Register side
   a_cmd_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cq_setup_valid && cq_db_valid));
+  assert property (!(cq_setup_valid && cq_db_valid));
   a_cmd_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_setup_valid || cq_db_valid |-> init_done);
+  assert property (cq_setup_valid || cq_db_valid |-> init_done);
   a_setup_cqn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cq_setup_valid |-> (32'(cq_setup.cqn) < NUM_CQ) && (cq_setup.size_log != '0));
+  assert property (cq_setup_valid |-> (32'(cq_setup.cqn) < NUM_CQ) && (cq_setup.size_log != '0));
   a_db_cqn :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_db_valid |-> 32'(cq_db_cqn) < NUM_CQ);
+  assert property (cq_db_valid |-> 32'(cq_db_cqn) < NUM_CQ);
 
-  // Job handshake
+  // Handshakes
   a_job_cqn :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> 32'(job.cqn) < NUM_CQ);
+  assert property (job_valid |-> 32'(job.cqn) < NUM_CQ);
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_ready |=> job_valid && $stable(
-      job
-  ));
-
-  // Bus handshakes
+  assert property (held(job_valid, job_ready, job));
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_ar_valid && !cpl_ar_ready |=> cpl_ar_valid && $stable(
-      cpl_ar
-  ));
+  assert property (held(cpl_ar_valid, cpl_ar_ready, cpl_ar));
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_aw_valid && !cpl_aw_ready |=> cpl_aw_valid && $stable(
-      cpl_aw
-  ));
+  assert property (held(cpl_aw_valid, cpl_aw_ready, cpl_aw));
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_w_valid && !cpl_w_ready |=> cpl_w_valid && $stable(
-      cpl_w
-  ));
+  assert property (held(cpl_w_valid, cpl_w_ready, cpl_w));
+  a_err_held :
+  assert property (held(err_valid, err_ready, err_qpn));
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_r_valid |-> (rd_returned != rd_issued) && cpl_r.last &&
-      (cpl_r.id == AXI_ID_WRID_READ));
+  assert property (cpl_r_valid |-> (rd_returned != rd_issued) && cpl_r.last &&
+    (cpl_r.id == AXI_ID_WRID_READ));
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_b_valid |-> (wr_acked != wr_issued) && (cpl_b.id == AXI_ID_CQE_WRITE));
+  assert property (cpl_b_valid |-> (wr_acked != wr_issued) && (cpl_b.id == AXI_ID_CQE_WRITE));
 
   // Tracker order: done, entry write, read, allocation
   a_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight) <= TRK_DEPTH);
+  assert property (32'(inflight) <= TRK_DEPTH);
   a_tail_head :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(trk_ptr_t'(tail - head)) <= TRK_DEPTH);
+  assert property (32'(trk_ptr_t'(tail - head)) <= TRK_DEPTH);
   a_aw_behind_ar :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    trk_ptr_t'(aw_ptr - head) <= trk_ptr_t'(ar_ptr - head));
+  assert property (trk_ptr_t'(aw_ptr - head) <= trk_ptr_t'(ar_ptr - head));
   a_ar_behind_tail :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    trk_ptr_t'(ar_ptr - head) <= trk_ptr_t'(tail - head));
+  assert property (trk_ptr_t'(ar_ptr - head) <= trk_ptr_t'(tail - head));
   a_results_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(trk_ptr_t'(rd_issued - rd_used)) <= TRK_DEPTH);
+  assert property (32'(trk_ptr_t'(rd_issued - rd_used)) <= TRK_DEPTH);
   a_writes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(trk_ptr_t'(wr_issued - wr_retired)) <= TRK_DEPTH);
-  a_err_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    err_valid && !err_ready |=> err_valid && $stable(
-      err_qpn
-  ));
+  assert property (32'(trk_ptr_t'(wr_issued - wr_retired)) <= TRK_DEPTH);
   a_beat_has_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (out_lanes != '0));
+  assert property (out_valid |-> (out_lanes != '0));
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_open && !out_done |=> out_valid && !out_open && $stable(
+  assert property (out_valid && !out_open && !out_done |=> out_valid && !out_open && $stable(
       out_lanes
   ));
   a_no_job_in_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s0_valid);
+  assert property (!init_done |-> !s0_valid);
+  a_answer_awaited :
+  assert property (rw_wait != '0 |-> rw_valid && !s0_rewrite);
 `endif
 
 endmodule

@@ -56,6 +56,7 @@ module nv_host_csr
     output idx_t      cq_db_ci,
     output cqn_t      cq_stat_cqn,
     input  logic      cq_stat_overrun,
+    input  logic      cq_stat_lost,
     input  idx_t      cq_stat_pi,
 
     // Initialisation
@@ -425,6 +426,7 @@ module nv_host_csr
         // The completion writer answers CQ_STAT_SEL one cycle after it changes
         S_CQ_STAT: begin
           s_axil_rdata  <= (32'(cq_stat_pi) << NV_CQ_STAT_PI_LSB) |
+                           (32'(cq_stat_lost) << NV_CQ_STAT_LOST_LSB) |
                            (32'(cq_stat_overrun) << NV_CQ_STAT_OVERRUN_LSB);
           s_axil_rvalid <= 1'b1;
           state <= S_RRESP;

@@ -152,6 +152,7 @@ module nv_host_if
   idx_t                            cq_db_ci;
   cqn_t                            cq_stat_cqn;
   logic                            cq_stat_overrun;
+  logic                            cq_stat_lost;
   idx_t                            cq_stat_pi;
   logic                            sweep_done;
   logic                            cmpl_init_done;
@@ -195,6 +196,7 @@ module nv_host_if
       .cq_db_ci       (cq_db_ci),
       .cq_stat_cqn    (cq_stat_cqn),
       .cq_stat_overrun(cq_stat_overrun),
+      .cq_stat_lost   (cq_stat_lost),
       .cq_stat_pi     (cq_stat_pi),
       .unit_init_done (unit_init_done),
       .sweep_done     (sweep_done),
@@ -210,6 +212,7 @@ module nv_host_if
   logic                                 cmpl_err_valid;
   logic                                 cmpl_err_ready;
   logic                                 cmpl_err_send;
+  logic                                 cmpl_err_first;
   qpn_t                                 cmpl_err_qpn;
   logic                                 fetch_err_valid;
   logic                                 fetch_err_ready;
@@ -271,6 +274,7 @@ module nv_host_if
       .cmpl_err_ready  (cmpl_err_ready),
       .cmpl_err_qpn    (cmpl_err_qpn),
       .cmpl_err_send   (cmpl_err_send),
+      .cmpl_err_first  (cmpl_err_first),
       .fetch_err_valid (fetch_err_valid),
       .fetch_err_ready (fetch_err_ready),
       .fetch_err_qpn   (fetch_err_qpn),
@@ -515,6 +519,7 @@ module nv_host_if
       .cq_db_ci       (cq_db_ci),
       .cq_stat_cqn    (cq_stat_cqn),
       .cq_stat_overrun(cq_stat_overrun),
+      .cq_stat_lost   (cq_stat_lost),
       .cq_stat_pi     (cq_stat_pi),
       .job_valid      (cpl_job_valid),
       .job_ready      (cpl_job_ready),
@@ -525,6 +530,7 @@ module nv_host_if
       .err_ready      (cmpl_err_ready),
       .err_qpn        (cmpl_err_qpn),
       .err_send       (cmpl_err_send),
+      .err_first      (cmpl_err_first),
       .cpl_ar_valid   (cpl_ar_valid),
       .cpl_ar_ready   (cpl_ar_ready),
       .cpl_ar         (cpl_ar),

@@ -32,11 +32,16 @@ module nv_host_jobs
     output logic drain_jobs_done  // every job up to a drain's mark is done
 );
 
-  localparam int unsigned OUT_W = 16;  // jobs handed out and not yet done
+  localparam int unsigned OUT_W = 10;  // jobs handed out and not yet done, at most 513
   localparam int unsigned QA = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1;
   localparam int unsigned SLOTS = CFG.wqe_slots;
   localparam int unsigned SLOT_AW = $clog2(SLOTS);
   localparam int unsigned WRID_W = 64;
+
+  // The range tags are a ring indexed by a wrapping pointer
+  if ((RANGE_DEPTH & (RANGE_DEPTH - 1)) != 0) begin : g_depth_check
+    $error("RANGE_DEPTH %0d is not a power of two", RANGE_DEPTH);
+  end
 
   // RANGE QUEUE
   logic                  range_in_ready;
@@ -299,8 +304,6 @@ module nv_host_jobs
   assert property (@(posedge clk) disable iff (!rst_n) mark_event |-> !mark_pending);
   a_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n) range_valid |-> !tag_valid[tag_wp]);
-  a_tag_ring :
-  assert property (@(posedge clk) (RANGE_DEPTH & (RANGE_DEPTH - 1)) == 0);
   a_empty_only_mark :
   assert property (@(posedge clk) disable iff (!rst_n)
     range_valid |-> (range.count != '0) || range.mark);

@@ -1,4 +1,4 @@
-// QP state table and work-queue indices, updated by one read-modify-write pipeline
+// Request arbiter and QP state pipeline: lifecycle, work-queue indices and completion ranges
 module nv_host_qp
   import nv_pkg::*;
   import nv_host_pkg::*;
@@ -47,6 +47,7 @@ module nv_host_qp
     output logic cmpl_err_ready,
     input  qpn_t cmpl_err_qpn,
     input  logic cmpl_err_send,
+    output logic cmpl_err_first,   // the QP of the error taken two cycles before was ready
     input  logic fetch_err_valid,
     output logic fetch_err_ready,
     input  qpn_t fetch_err_qpn,
@@ -238,49 +239,179 @@ module nv_host_qp
   assign range_ok = RANGE_CREDIT_W'(range_busy) < range_credit;
   assign ev_ok = EV_CREDIT_W'(ev_busy) < ev_credit;
 
-  // REQUEST ARBITRATION
-  nv_host_qp_arb #(
-      .CFG      (CFG),
-      .cq_req_t (cq_req_t),
-      .rcq_req_t(rcq_req_t),
-      .cmd_t    (cmd_t)
-  ) u_arb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .sweep_done      (sweep_done),
-      .cmd_valid       (cmd_valid),
-      .cmd_ready       (cmd_ready),
-      .cmd             (cmd),
-      .cq_req_valid    (cq_req_valid),
-      .cq_req_ready    (cq_req_ready),
-      .cq_req          (cq_req),
-      .flush_mark_valid(flush_mark_valid),
-      .flush_mark_qpn  (flush_mark_qpn),
-      .rcq_req_valid   (rcq_req_valid),
-      .rcq_req_ready   (rcq_req_ready),
-      .rcq_req         (rcq_req),
-      .gen_err_valid   (gen_err_valid),
-      .gen_err_qpn     (gen_err_qpn),
-      .cmpl_err_valid  (cmpl_err_valid),
-      .cmpl_err_ready  (cmpl_err_ready),
-      .cmpl_err_qpn    (cmpl_err_qpn),
-      .cmpl_err_send   (cmpl_err_send),
-      .fetch_err_valid (fetch_err_valid),
-      .fetch_err_ready (fetch_err_ready),
-      .fetch_err_qpn   (fetch_err_qpn),
-      .drain_op_valid  (drain_op_valid),
-      .drain_op_ready  (drain_op_ready),
-      .drain_op        (drain_op),
-      .drain_qpn       (drain_qpn),
-      .fetch_credit    (fetch_credit),
-      .fetch_admit     (fetch_admit),
-      .work_push       (work_push),
-      .work_push_qpn   (work_push_qpn),
-      .range_ok        (range_ok),
-      .ev_ok           (ev_ok),
-      .op_valid        (s0_valid),
-      .op              (s0_op)
+  // ERROR PORT
+  // Errors take the pipeline ahead of every other request, so they cannot pile up here
+  // however many QPs fail at once. Generator pulses have no ready and are registered. The
+  // completion writer and the fetch hold their errors while a pulse is taken. A completion
+  // writer error enters S0 in the cycle it is taken, so cmpl_err_first answers it two cycles
+  // later from S1.
+  logic gen_held;
+  qpn_t gen_held_qpn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_held <= 1'b0;
+    end else begin
+      gen_held <= gen_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gen_held_qpn <= gen_err_qpn;
+  end
+
+  assign cmpl_err_ready  = sweep_done && !gen_held;
+  assign fetch_err_ready = cmpl_err_ready && !cmpl_err_valid;
+
+  // WORK LIST
+  logic work_valid;
+  logic work_pop;
+  qpn_t work_qpn;
+  logic work_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A QP is listed at most once, so the list cannot overflow.
+  logic [$clog2(CFG.num_qp+2)-1:0] work_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nv_ram_fifo #(
+      .T    (qpn_t),
+      .DEPTH(CFG.num_qp)
+  ) u_work_list (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (work_push),
+      .in_ready (work_in_ready),
+      .in_data  (work_push_qpn),
+      .out_valid(work_valid),
+      .out_ready(work_pop),
+      .out_data (work_qpn),
+      .count    (work_count)
   );
+
+  // ARBITRATION
+  logic e_err;
+  logic e_drain;
+  logic e_cmd;
+  logic e_cq;
+  logic e_rcq;
+  logic e_fetch;
+  logic g_err;
+  logic g_drain;
+  logic g_cmd;
+  logic g_cq;
+  logic g_rcq;
+  logic g_fetch;
+  logic [1:0] rr_ptr;  // 0 completions, 1 receive completions, 2 fetch first
+  logic cq_is_mark;
+
+  assign cq_is_mark = (cq_req.kind == CR_FLUSH_MARK);
+
+  assign e_err = sweep_done && (gen_held || cmpl_err_valid || fetch_err_valid);
+  assign e_drain = sweep_done && drain_op_valid &&
+                   ((drain_op == DR_START) ? ev_ok :
+                    ((drain_op == DR_SQ) || (drain_op == DR_RQ)) ? range_ok : 1'b1);
+  assign e_cmd = sweep_done && cmd_valid && ((cmd.kind == HC_OPEN) ? ev_ok : 1'b1);
+  assign e_cq    = sweep_done && cq_req_valid && !cq_is_mark &&
+                   ((cq_req.kind == CR_SEND_DONE) ? range_ok : 1'b1);
+  assign e_rcq = sweep_done && rcq_req_valid && range_ok;
+  assign e_fetch = sweep_done && work_valid && fetch_credit;
+
+  // The frequent requests take turns from rr_ptr, the nearest after it first
+  always_comb begin
+    logic [2:0] frequent;
+    logic [2:0] turn;
+    logic [1:0] slot;
+    g_err    = e_err;
+    g_drain  = e_drain && !e_err;
+    g_cmd    = e_cmd && !e_err && !e_drain;
+    frequent = (e_err || e_drain || e_cmd) ? 3'b000 : {e_fetch, e_rcq, e_cq};
+    turn     = '0;
+    for (int k = 2; k >= 0; k--) begin
+      slot = 2'((32'(rr_ptr) + 32'(k)) % 3);
+      if (frequent[slot]) begin
+        turn = 3'b001 << slot;
+      end
+    end
+    {g_fetch, g_rcq, g_cq} = turn;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_ptr <= 2'd0;
+    end else if (g_cq) begin
+      rr_ptr <= 2'd1;
+    end else if (g_rcq) begin
+      rr_ptr <= 2'd2;
+    end else if (g_fetch) begin
+      rr_ptr <= 2'd0;
+    end
+  end
+
+  assign drain_op_ready   = g_drain;
+  assign cmd_ready        = g_cmd;
+  assign cq_req_ready     = cq_is_mark || g_cq;
+  assign rcq_req_ready    = g_rcq;
+  assign work_pop         = g_fetch;
+  assign fetch_admit      = g_fetch;
+  assign flush_mark_valid = cq_req_valid && cq_is_mark;
+  assign flush_mark_qpn   = cq_req.qpn;
+
+  // OPERATION SELECT
+  always_comb begin
+    s0_op        = '0;
+    s0_op.status = ST_DMA_ERROR;
+    s0_valid     = g_err || g_drain || g_cmd || g_cq || g_rcq || g_fetch;
+    if (g_err) begin
+      s0_op.kind = OP_ERROR;
+      if (gen_held) begin
+        s0_op.qpn = gen_held_qpn;
+      end else if (cmpl_err_valid) begin
+        s0_op.qpn = cmpl_err_qpn;
+        if (cmpl_err_send) begin
+          s0_op.kind = OP_SEND_ERROR;
+        end
+      end else begin
+        s0_op.qpn = fetch_err_qpn;
+      end
+    end else if (g_drain) begin
+      s0_op.qpn = drain_qpn;
+      unique case (drain_op)
+        DR_START: s0_op.kind = OP_DRAIN_START;
+        DR_SQ:    s0_op.kind = OP_DRAIN_SQ;
+        DR_RQ:    s0_op.kind = OP_DRAIN_RQ;
+        default:  s0_op.kind = OP_DRAIN_END;
+      endcase
+    end else if (g_cmd) begin
+      s0_op.qpn = cmd.qpn;
+      s0_op.idx = cmd.pi;
+      unique case (cmd.kind)
+        HC_OPEN:  s0_op.kind = OP_OPEN;
+        HC_RESET: s0_op.kind = OP_RESET;
+        HC_SQ_DB: s0_op.kind = OP_SQ_DB;
+        HC_RQ_DB: s0_op.kind = OP_RQ_DB;
+        default:  s0_op.kind = OP_STAT;
+      endcase
+    end else if (g_cq) begin
+      s0_op.qpn    = cq_req.qpn;
+      s0_op.idx    = cq_req.upto_idx;
+      s0_op.mask   = cq_req.lenerr_mask;
+      s0_op.status = cq_req.status;
+      unique case (cq_req.kind)
+        CR_SEND_DONE: s0_op.kind = OP_SEND_DONE;
+        CR_OPEN_DONE: s0_op.kind = OP_OPEN_DONE;
+        default:      s0_op.kind = OP_ERROR;
+      endcase
+    end else if (g_rcq) begin
+      s0_op.kind   = OP_RECV_DONE;
+      s0_op.qpn    = rcq_req.qpn;
+      s0_op.idx    = rcq_req.rq_idx;
+      s0_op.bytes  = rcq_req.bytes;
+      s0_op.status = rcq_req.status;
+    end else if (g_fetch) begin
+      s0_op.kind = OP_FETCH;
+      s0_op.qpn  = work_qpn;
+    end
+  end
 
   // STATE RAM
   logic               sweeping;
@@ -456,17 +587,22 @@ module nv_host_qp
     logic ready;
     logic live;
     logic to_drain;
-    idx_t span;
-    nxt              = cur;
-    action           = '0;
-    n_range_data     = '0;
-    n_burst_data     = '0;
-    to_drain         = 1'b0;
-    ready            = (cur.state == QPS_READY);
-    live             = ready || (cur.state == QPS_DRAINING);
-    span             = '0;
+    logic on_rq;
+    nxt                   = cur;
+    action                = '0;
+    n_range_data          = '0;
+    n_burst_data          = '0;
+    to_drain              = 1'b0;
+    ready                 = (cur.state == QPS_READY);
+    live                  = ready || (cur.state == QPS_DRAINING);
 
-    n_range_data.qpn = s1_op.qpn;
+    // Ring of the queue the operation completes entries of
+    on_rq                 = (s1_op.kind == OP_RECV_DONE) || (s1_op.kind == OP_DRAIN_RQ);
+    n_range_data.qpn      = s1_op.qpn;
+    n_range_data.cqn      = on_rq ? cur.recv_cq : cur.send_cq;
+    n_range_data.base     = on_rq ? cur.rq_base : cur.sq_base;
+    n_range_data.ring_log = on_rq ? cur.rq_log : cur.sq_log;
+    n_range_data.first    = on_rq ? cur.rq_ci : cur.sq_ci;
 
     unique case (s1_op.kind)
       OP_OPEN: begin
@@ -535,44 +671,33 @@ module nv_host_qp
 
       OP_ERROR, OP_SEND_ERROR: begin
         if (ready) begin
-          to_drain  = 1'b1;
-          nxt.cause = s1_op.status;
-        end
-        if (live && (s1_op.kind == OP_SEND_ERROR)) begin
-          nxt.sq_noted = 1'b1;
-          action.we    = 1'b1;
+          to_drain     = 1'b1;
+          nxt.cause    = s1_op.status;
+          nxt.sq_noted = (s1_op.kind == OP_SEND_ERROR);
         end
       end
 
       OP_SEND_DONE: begin
         if (live) begin
-          span                  = s1_op.idx - cur.sq_ci;
-          action.range          = (span != '0);
-          n_range_data.kind     = RG_SEND;
-          n_range_data.cqn      = cur.send_cq;
-          n_range_data.base     = cur.sq_base;
-          n_range_data.ring_log = cur.sq_log;
-          n_range_data.first    = cur.sq_ci;
-          n_range_data.count    = span;
-          n_range_data.lenerr   = s1_op.mask;
-          nxt.sq_ci             = s1_op.idx;
-          action.we             = 1'b1;
+          n_range_data.kind   = RG_SEND;
+          n_range_data.count  = s1_op.idx - cur.sq_ci;
+          n_range_data.lenerr = s1_op.mask;
+          action.range        = (n_range_data.count != '0);
+          nxt.sq_ci           = s1_op.idx;
+          action.we           = 1'b1;
         end
       end
 
       OP_RECV_DONE: begin
         if (live) begin
-          action.range          = 1'b1;
-          n_range_data.kind     = RG_RECV;
-          n_range_data.cqn      = cur.recv_cq;
-          n_range_data.base     = cur.rq_base;
-          n_range_data.ring_log = cur.rq_log;
-          n_range_data.first    = s1_op.idx;
-          n_range_data.count    = count_t'(1);
-          n_range_data.bytes    = s1_op.bytes;
-          n_range_data.status   = s1_op.status;
-          nxt.rq_ci             = s1_op.idx + 1'b1;
-          action.we             = 1'b1;
+          action.range        = 1'b1;
+          n_range_data.kind   = RG_RECV;
+          n_range_data.first  = s1_op.idx;
+          n_range_data.count  = count_t'(1);
+          n_range_data.bytes  = s1_op.bytes;
+          n_range_data.status = s1_op.status;
+          nxt.rq_ci           = s1_op.idx + 1'b1;
+          action.we           = 1'b1;
           if (ready && (s1_op.status == ST_DMA_ERROR)) begin
             to_drain  = 1'b1;
             nxt.cause = ST_DMA_ERROR;
@@ -610,36 +735,23 @@ module nv_host_qp
       end
 
       // Both drain ranges are pushed even when empty, because each carries a mark.
-      OP_DRAIN_SQ: begin
-        span                  = cur.sq_pi - cur.sq_ci;
-        action.range          = 1'b1;
-        n_range_data.kind     = RG_DRAIN_SEND;
-        n_range_data.cqn      = cur.send_cq;
-        n_range_data.base     = cur.sq_base;
-        n_range_data.ring_log = cur.sq_log;
-        n_range_data.first    = cur.sq_ci;
-        n_range_data.count    = span;
-        n_range_data.status   = (cur.cause == ST_OK) || cur.sq_noted ? ST_FLUSHED : cur.cause;
-        n_range_data.mark     = 1'b1;
-        nxt.sq_fi             = cur.sq_pi;
-        nxt.sq_ci             = cur.sq_pi;
-        action.we             = 1'b1;
-      end
-
-      OP_DRAIN_RQ: begin
-        span                  = cur.rq_pi - cur.rq_ci;
-        action.range          = 1'b1;
-        n_range_data.kind     = RG_DRAIN_RECV;
-        n_range_data.cqn      = cur.recv_cq;
-        n_range_data.base     = cur.rq_base;
-        n_range_data.ring_log = cur.rq_log;
-        n_range_data.first    = cur.rq_ci;
-        n_range_data.count    = span;
-        n_range_data.status   = ST_FLUSHED;
-        n_range_data.mark     = 1'b1;
-        nxt.rq_fi             = cur.rq_pi;
-        nxt.rq_ci             = cur.rq_pi;
-        action.we             = 1'b1;
+      OP_DRAIN_SQ, OP_DRAIN_RQ: begin
+        action.range      = 1'b1;
+        action.we         = 1'b1;
+        n_range_data.mark = 1'b1;
+        if (on_rq) begin
+          n_range_data.kind   = RG_DRAIN_RECV;
+          n_range_data.count  = cur.rq_pi - cur.rq_ci;
+          n_range_data.status = ST_FLUSHED;
+          nxt.rq_fi           = cur.rq_pi;
+          nxt.rq_ci           = cur.rq_pi;
+        end else begin
+          n_range_data.kind   = RG_DRAIN_SEND;
+          n_range_data.count  = cur.sq_pi - cur.sq_ci;
+          n_range_data.status = (cur.cause == ST_OK) || cur.sq_noted ? ST_FLUSHED : cur.cause;
+          nxt.sq_fi           = cur.sq_pi;
+          nxt.sq_ci           = cur.sq_pi;
+        end
       end
 
       OP_DRAIN_END: begin
@@ -685,6 +797,7 @@ module nv_host_qp
       drain_push_valid <= 1'b0;
       work_push        <= 1'b0;
       fetch_err_done   <= 1'b0;
+      cmpl_err_first   <= 1'b0;
       cnt_db_ignored   <= 1'b0;
       cnt_cmd_refused  <= 1'b0;
     end else begin
@@ -705,6 +818,7 @@ module nv_host_qp
       work_push <= s1_valid && action.work;
       fetch_err_done   <= s1_valid && (s1_op.qpn == fetch_err_qpn) &&
                           ((s1_op.kind == OP_ERROR) || (s1_op.kind == OP_SEND_ERROR));
+      cmpl_err_first <= s1_valid && (cur.state == QPS_READY);
       cnt_db_ignored <= s1_valid && action.db_ignored;
       cnt_cmd_refused <= s1_valid && action.refused;
     end
@@ -743,7 +857,31 @@ module nv_host_qp
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_no_op_in_sweep :
+  default disable iff (!rst_n);
+
+  property held(valid, ready, data);
+    valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  a_one_grant :
+  assert property ($onehot0({g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}));
+  a_pulse_taken :
+  assert property (gen_held |-> g_err);
+  a_cmpl_err_stable :
+  assert property (held(cmpl_err_valid, cmpl_err_ready, cmpl_err_qpn));
+  a_work_room :
+  assert property (work_push |-> work_in_ready);
+  a_cmd_stable :
+  assert property (held(cmd_valid, cmd_ready, cmd));
+  a_cq_stable :
+  assert property (held(cq_req_valid, cq_req_ready, cq_req));
+  a_rcq_stable :
+  assert property (held(rcq_req_valid, rcq_req_ready, rcq_req));
+  a_fatal_has_cause :
+  assert property (cq_req_valid && (cq_req.kind == CR_FATAL) |-> cq_req.status != ST_OK);
+  a_no_op_in_sweep :
   assert property (sweeping |-> !s0_valid);
   // Only fetched send entries complete, and receive completions come in RQ order
   a_send_done_fetched :

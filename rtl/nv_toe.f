@@ -21,7 +21,6 @@ rtl/nv_host_drain.sv
 rtl/nv_host_fetch.sv
 rtl/nv_host_if.sv
 rtl/nv_host_jobs.sv
-rtl/nv_host_qp_arb.sv
 rtl/nv_host_qp.sv
 rtl/nv_ram_fifo.sv
 rtl/nv_ram_queue.sv

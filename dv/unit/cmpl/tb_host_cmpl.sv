@@ -37,6 +37,7 @@ module tb_host_cmpl;
   idx_t         cq_db_ci = '0;
   cqn_t         cq_stat_cqn = '0;
   logic         cq_stat_overrun;
+  logic         cq_stat_lost;
   idx_t         cq_stat_pi;
   logic         job_valid = 1'b0;
   logic         job_ready;
@@ -47,6 +48,7 @@ module tb_host_cmpl;
   logic         err_ready;
   qpn_t         err_qpn;
   logic         err_send;
+  logic         err_first = 1'b0;
   logic         cpl_ar_valid;
   logic         cpl_ar_ready = 1'b0;
   nv_axi_a_t    cpl_ar;
@@ -78,6 +80,7 @@ module tb_host_cmpl;
       .cq_db_ci       (cq_db_ci),
       .cq_stat_cqn    (cq_stat_cqn),
       .cq_stat_overrun(cq_stat_overrun),
+      .cq_stat_lost   (cq_stat_lost),
       .cq_stat_pi     (cq_stat_pi),
       .job_valid      (job_valid),
       .job_ready      (job_ready),
@@ -88,6 +91,7 @@ module tb_host_cmpl;
       .err_ready      (err_ready),
       .err_qpn        (err_qpn),
       .err_send       (err_send),
+      .err_first      (err_first),
       .cpl_ar_valid   (cpl_ar_valid),
       .cpl_ar_ready   (cpl_ar_ready),
       .cpl_ar         (cpl_ar),
@@ -150,6 +154,7 @@ module tb_host_cmpl;
   logic [15:0] m_pi[TB_CQS];
   logic [15:0] m_ci[TB_CQS];
   bit m_overrun[TB_CQS];
+  bit m_lost[TB_CQS];  // an entry stayed unwritten after its rewrite failed
   logic [15:0] sw_ci[TB_CQS];  // consumer position of the software model
   int ring_q[TB_CQS][$];  // entries produced and not yet consumed
   int ring_gen = 0;  // fresh ring bases, never reused
@@ -170,7 +175,7 @@ module tb_host_cmpl;
   bit                 rec_phase           [MAX_JOBS];
   bit                 rec_rerr            [MAX_JOBS];
   bit                 rec_werr            [MAX_JOBS];
-  bit                 rec_repeat          [MAX_JOBS];  // its QP failed earlier in the same write
+  bit                 rec_first           [MAX_JOBS];  // its error found the QP ready
   bit                 rec_acked           [MAX_JOBS];
   bit                 rec_done            [MAX_JOBS];
   bit                 rec_rewrite         [MAX_JOBS];  // rewrite of a failed write
@@ -188,7 +193,9 @@ module tb_host_cmpl;
   int                 seen_axi_errors = 0;
   int                 drops = 0;
   int                 wraps_seen = 0;
-  int                 repeats = 0;  // failed entries of a QP that failed earlier in the write
+  int                 repeats = 0;  // failed writes of an entry whose QP had already failed
+  int                 firsts = 0;  // failed writes rewritten with DMA_ERROR
+  int                 lost = 0;  // rewrites that failed too
 
   // Expected entry, byte i in bits 8i+7:8i
   function automatic logic [255:0] expected_entry(input int n);
@@ -290,6 +297,7 @@ module tb_host_cmpl;
       m_pi[r.c]       = '0;
       m_ci[r.c]       = '0;
       m_overrun[r.c]  = 1'b0;
+      m_lost[r.c]     = 1'b0;
       sw_ci[r.c]      = '0;
     end else begin
       m_ci[r.c] = r.ci;
@@ -399,7 +407,12 @@ module tb_host_cmpl;
   end
 
   // DONE AND COUNTERS
-  // The error intake takes a failed job's QP in some cycles only.
+  // The error intake takes a failed job's QP in some cycles only. The QP model answers two
+  // cycles after an error is taken whether the QP was ready: a QP leaves ready at its first
+  // error, a drain job's QP is already draining, and every QP is opened again between rounds.
+  bit qp_failed[int];
+  bit answer_q = 1'b0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) err_ready <= 1'b0;
     else err_ready <= ($urandom_range(99, 0) < pct_err_ready);
@@ -407,6 +420,8 @@ module tb_host_cmpl;
 
   always @(posedge clk) begin
     int n;
+    answer_q  <= 1'b0;
+    err_first <= answer_q;
     if (rst_n) begin
       if (cnt_overrun) seen_overruns++;
       if (cnt_axi_error) seen_axi_errors++;
@@ -428,16 +443,29 @@ module tb_host_cmpl;
           if (err_valid !== (!rec_drop[n] && !rec_rewrite[n] && (rec_rerr[n] || rec_werr[n])))
             fail($sformatf("err_valid %0b for job %0d", err_valid, n));
           if (err_valid && err_qpn !== rec_job[n].qpn) fail("err_qpn");
-          if (err_valid && err_send !== (!rec_job[n].is_recv && !rec_job[n].read_back &&
-                                         !(rec_werr[n] && rec_repeat[n])))
+          if (err_valid && err_send !== !rec_job[n].is_recv)
             fail($sformatf("err_send %0b for job %0d", err_send, n));
+          if (err_valid) begin
+            rec_first[n] = !qp_failed.exists(int'(rec_job[n].qpn)) && !rec_job[n].read_back;
+            qp_failed[int'(rec_job[n].qpn)] = 1'b1;
+            answer_q <= rec_first[n];
+          end
+          if (rec_rewrite[n] && rec_werr[n]) begin
+            m_lost[cq_index(rec_job[n].cqn)] = 1'b1;
+            lost++;
+          end
           if (failed_write) begin
             automatic int m = rewrite_next++;
             automatic int c = cq_index(rec_job[n].cqn);
             rec_job[m] = rec_job[n];
-            // A drain entry, or a second entry of one QP in the failed write, keeps its status,
-            // so the QP gets no second error completion
-            if (!rec_job[m].read_back && !rec_repeat[n]) rec_job[m].status = ST_DMA_ERROR;
+            // Only the error that takes the QP out of ready reads DMA_ERROR, so the QP reports
+            // its write failure once
+            if (rec_first[n]) begin
+              rec_job[m].status = ST_DMA_ERROR;
+              firsts++;
+            end else begin
+              repeats++;
+            end
             rec_wrid[m] = rec_wrid[n];
             rec_len[m] = rec_len[n];
             rec_slot[m] = rec_slot[n];
@@ -531,13 +559,6 @@ module tb_host_cmpl;
     end
     foreach (entries[i]) begin
       rec_werr[entries[i]] = werr;
-      rec_repeat[entries[i]] = 1'b0;
-      for (int k = 0; k < i; k++) begin
-        if (!rec_rewrite[entries[i]] && !rec_rewrite[entries[k]] &&
-            rec_job[entries[k]].qpn == rec_job[entries[i]].qpn)
-          rec_repeat[entries[i]] = 1'b1;
-      end
-      if (werr && rec_repeat[entries[i]]) repeats++;
       if (!werr) slot_image[rec_slot[entries[i]]] = expected_entry(entries[i]);
       b_jobs.push_back(entries[i]);
     end
@@ -638,27 +659,22 @@ module tb_host_cmpl;
     pct_consume = saved_consume;
   endtask
 
-  task automatic check_stat(input cqn_t cqn, input logic [15:0] pi, input bit overrun);
+  task automatic check_stat(input cqn_t cqn, input logic [15:0] pi, input bit overrun,
+                            input bit lost);
     @(posedge clk);
     cq_stat_cqn <= cqn;
     @(posedge clk);
     @(posedge clk);
-    if (cq_stat_pi !== pi || cq_stat_overrun !== overrun) begin
-      fail($sformatf(
-           "CQ_STAT of CQ %0d: pi %0d overrun %0b, expected %0d %0b",
-           cqn,
-           cq_stat_pi,
-           cq_stat_overrun,
-           pi,
-           overrun
-           ));
+    if (cq_stat_pi !== pi || cq_stat_overrun !== overrun || cq_stat_lost !== lost) begin
+      fail($sformatf("CQ_STAT of CQ %0d: pi %0d overrun %0b lost %0b, expected %0d %0b %0b", cqn,
+                     cq_stat_pi, cq_stat_overrun, cq_stat_lost, pi, overrun, lost));
     end
   endtask
 
   task automatic check_all_stat();
-    for (int c = 0; c < TB_CQS; c++) check_stat(tb_cqn[c], m_pi[c], m_overrun[c]);
-    check_stat(8'd2, 16'd0, 1'b0);
-    check_stat(8'd254, 16'd0, 1'b0);
+    for (int c = 0; c < TB_CQS; c++) check_stat(tb_cqn[c], m_pi[c], m_overrun[c], m_lost[c]);
+    check_stat(8'd2, 16'd0, 1'b0, 1'b0);
+    check_stat(8'd254, 16'd0, 1'b0, 1'b0);
   endtask
 
   task automatic shuffle_mix();
@@ -678,6 +694,7 @@ module tb_host_cmpl;
     pct_consume = consume;
     hot_count = hot;
     shuffle_mix();
+    qp_failed.delete();
     // A CQ outside this round's mix is set up again while traffic runs.
     if (hot < TB_CQS) begin
       reg_q.push_back(setup_write(mix[TB_CQS-1], $urandom_range(5, 1)));
@@ -716,8 +733,8 @@ module tb_host_cmpl;
     if (job_ready) fail("job_ready before init_done");
     wait_cycles(NUM_CQ + 4);
     if (!init_done) fail("init_done not set after the sweep");
-    check_stat(8'd0, 16'd0, 1'b0);
-    check_stat(8'd255, 16'd0, 1'b0);
+    check_stat(8'd0, 16'd0, 1'b0, 1'b0);
+    check_stat(8'd255, 16'd0, 1'b0, 1'b0);
 
     // Small rings wrap often, the largest checks the top size
     reg_q.push_back(setup_write(0, 1));
@@ -741,6 +758,11 @@ module tb_host_cmpl;
     check_all_stat();
     run_round(800, 30, TB_CQS - 1);
     run_round(400, 10, 1);
+
+    // Many failed writes: a QP fails again in later writes, and rewrites fail as well
+    pct_write_err = 40;
+    run_round(300, 30, TB_CQS);
+    pct_write_err = 3;
 
     // Throughput with no backpressure and no errors
     pct_ar_ready = 100;
@@ -803,13 +825,14 @@ module tb_host_cmpl;
     if (seen_axi_errors != exp_axi_errors) begin
       fail($sformatf("AXI error pulses %0d, expected %0d", seen_axi_errors, exp_axi_errors));
     end
-    if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0 || rewrites == 0 || repeats == 0) begin
-      fail("stimulus missed drops, wraps, errors, rewrites or a QP twice in a failed write");
+    if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0 || firsts == 0 || repeats == 0 ||
+        lost == 0) begin
+      fail("stimulus missed drops, wraps, errors, a first or a repeated QP failure, or a lost entry");
     end
     if (rewrite_next >= MAX_JOBS) fail("rewrite records overflow");
     $display(
-        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, rewrites %0d (%0d of a QP failed in the same write), reads %0d, writes %0d of %0d entries",
-        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, rewrites, repeats, reads_taken,
+        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, rewrites %0d (%0d with DMA_ERROR, %0d of a QP that had failed, %0d lost), reads %0d, writes %0d of %0d entries",
+        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, rewrites, firsts, repeats, lost, reads_taken,
         writes_taken, entries_written);
     if (errors == 0) begin
       $display("PASS");

@@ -9,7 +9,6 @@ rtl/nv_regs_pkg.sv
 rtl/nv_host_pkg.sv
 rtl/nv_ram_fifo.sv
 rtl/nv_host_csr.sv
-rtl/nv_host_qp_arb.sv
 rtl/nv_host_qp.sv
 rtl/nv_host_fetch.sv
 rtl/nv_host_jobs.sv

@@ -1921,6 +1921,149 @@ module tb_host;
     qp_reset_and_wait(r);
   endtask
 
+  // Complete sends of q until the next entry of its send CQ is the last of a 128-byte line, so
+  // the next two entries go out in two writes
+  task automatic align_to_line_end(input int q);
+    int cq = scq[q];
+    int k = (3 - cq_ci[cq] % 4 + 4) % 4;
+    if (k != 0) begin
+      send_done(q, k);
+      poll_until_done();
+    end
+    if (cq_ci[cq] % 4 != 3) $error("CQ %0d at slot %0d, not at a line end", cq, cq_ci[cq]);
+  endtask
+
+  function automatic longint unsigned next_line(input int cq);
+    return (cq_base[cq] + 32 * (cq_ci[cq] % (1 << cq_log[cq]))) & ~64'h7F;
+  endfunction
+
+  task automatic expect_cq_lost(input int cq, input bit lost);
+    bit [31:0] value;
+    wr(A_CQ_STAT_SEL, cq);
+    rd(A_CQ_STAT, value);
+    if (value[1] != lost) $error("CQ %0d: CQ_STAT %h, expected lost %0d", cq, value, lost);
+  endtask
+
+  // Two failed writes hold sends 0 and 1 of one QP. Only the first error finds the QP ready, so
+  // send 0 reads DMA_ERROR and send 1 keeps OK. A send whose write fails while its QP drains
+  // for another cause keeps its status, and the drain's own error completion stands. Then a
+  // rewrite that fails as well: the slot stays unwritten, CQ_STAT shows the ring lost, and the
+  // entries after it still land in their own slots, in order.
+  task automatic test_cmpl_error_twice();
+    int q = 27;
+    int r = 28;
+    int d = 29;
+    int cq = 6;
+    longint unsigned bursts = mem.bad_bursts;
+    cq_setup(cq, 10);
+    send_done_pct = 0;
+    rcq_pct = 0;
+    qp_open(q, 4, 4, cq, 3, 12);
+    post_send(q, 8);
+    post_recv(q, 2);
+    wait_fetched(q, 8, 2);
+    align_to_line_end(q);
+    mem.add_bad(next_line(cq), next_line(cq) + 128, 1'b1);
+    mem.add_bad(next_line(cq) + 128, next_line(cq) + 256, 1'b1);
+    send_rewrite_idx[q] = sq_posted[q][0].idx;
+    qp_cause[q] = ST_DMA_I;
+    qp_state[q] = Q_DRAINING;
+    send_done(q, 2);
+    wait_state(q, Q_ERROR, ST_DMA_I);
+    poll_until_done();
+    if (send_rewrite_idx[q] != -1) $error("no completion written again with DMA_ERROR");
+    expect_cq_lost(cq, 1'b0);
+    qp_reset_and_wait(q);
+
+    // A send completion behind CR_FATAL
+    qp_open(d, 4, 4, cq, 3, 12);
+    post_send(d, 4);
+    wait_fetched(d, 4, 0);
+    mem.add_bad(next_line(cq), next_line(cq) + 128, 1'b1);
+    qp_cause[d] = ST_RETRY_I;
+    qp_state[d] = Q_DRAINING;
+    fatal_req.push_back(d);
+    repeat (2) @(posedge clk);
+    send_done(d, 1);
+    wait_state(d, Q_ERROR, ST_RETRY_I);
+    poll_until_done();
+    if (mem.bad_bursts == bursts + 2) $error("the completion write behind CR_FATAL did not fail");
+    qp_reset_and_wait(d);
+
+    // The rewrite fails too
+    qp_open(r, 4, 4, cq, 3, 12);
+    post_send(r, 6);
+    post_recv(r, 1);
+    wait_fetched(r, 6, 1);
+    align_to_line_end(r);
+    mem.add_bad(next_line(cq), next_line(cq) + 128);
+    qp_cause[r] = ST_DMA_I;
+    qp_state[r] = Q_DRAINING;
+    sq_noted[r] = 1'b1;
+    send_done(r, 2);
+    wait_state(r, Q_ERROR, ST_DMA_I);
+    expect_cq_lost(cq, 1'b1);
+    mem.clear_bad();
+    // Software skips the lost slot
+    begin
+      automatic longint unsigned at = cq_base[cq] + 32 * (cq_ci[cq] % (1 << cq_log[cq]));
+      if (mem.peek8(at + 31) != 0) $error("lost slot %h was written", at);
+      void'(exp_send[r].pop_front());
+      sq_polled[r] = mask16(sq_polled[r] + 1);
+      cq_ci[cq]++;
+    end
+    poll_until_done();
+    exp_cnt[CNT_HI_AXI_ERROR] += mem.bad_bursts - bursts;
+    check_counters("failed rewrites");
+    qp_reset_and_wait(r);
+    send_done_pct = 20;
+    rcq_pct = 20;
+    cq_setup(cq, 10);
+    expect_cq_lost(cq, 1'b0);
+  endtask
+
+  // Drain steps offered to the QP pipeline and not taken, by step
+  int drain_stalled[4];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.drain_op_valid && !dut.drain_op_ready) drain_stalled[dut.drain_op]++;
+  end
+
+  // Error pulses for a QP in reset change nothing but take the QP pipeline ahead of every other
+  // request, so the drains of other QPs find it busy at each of their steps
+  task automatic test_drain_busy();
+    int qps[8] = '{30, 31, 32, 33, 34, 35, 36, 37};
+    int idle_qp = 40;
+    bit stop = 1'b0;
+    send_done_pct = 0;
+    rcq_pct = 0;
+    foreach (qps[i]) begin
+      qp_open(qps[i], 4, 4, 0, 1, 12);
+      post_send(qps[i], 3);
+      post_recv(qps[i], 2);
+    end
+    foreach (qps[i]) wait_fetched(qps[i], 3, 2);
+    fork
+      while (!stop) begin
+        @(posedge clk);
+        if ($urandom_range(2) == 0) gen_err_q.push_back(idle_qp);
+      end
+    join_none
+    foreach (qps[i]) begin
+      qp_cause[qps[i]] = 0;
+      qp_cmd(qps[i], 2, 1'b1);
+      qp_state[qps[i]] = Q_DRAINING;
+    end
+    foreach (qps[i]) wait_state(qps[i], Q_RESET, 0);
+    stop = 1'b1;
+    repeat (100) @(posedge clk);
+    send_done_pct = 20;
+    rcq_pct = 20;
+    poll_until_done();
+    expect_state(idle_qp, Q_RESET, 0);
+    check_counters("drains behind error pulses");
+  endtask
+
   // Every QP fails at once: payload read pulses back to back for a few hundred cycles, and
   // meanwhile receive write errors, completion-writer errors and fetch errors.
   task automatic test_error_burst();
@@ -2037,10 +2180,18 @@ module tb_host;
     test_doorbell_after_open();
     test_reset_after_open();
     test_cmpl_error();
+    test_cmpl_error_twice();
+    test_drain_busy();
     test_random(150);
     test_reset_in_traffic();
     test_error_burst();
     if (max_in_cache != SLOTS) $error("the send cache never filled: %0d", max_in_cache);
+    foreach (drain_stalled[k]) begin
+      if (drain_stalled[k] == 0) $error("no drain found the QP pipeline busy at step %0d", k);
+    end
+    $display("drain steps held: start %0d, send %0d, receive %0d, end %0d",
+             drain_stalled[nv_host_pkg::DR_START], drain_stalled[nv_host_pkg::DR_SQ],
+             drain_stalled[nv_host_pkg::DR_RQ], drain_stalled[nv_host_pkg::DR_END]);
     for (int q = 0; q < NQP; q++) begin
       if (exp_send[q].size() || exp_recv[q].size()) $error("QP %0d owed completions at the end", q);
     end

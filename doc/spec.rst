@@ -207,15 +207,39 @@ Credits. A request is granted when free entries minus credits outstanding
 exceed ``ev_reserved`` and the QP's queued count plus its outstanding credits
 is below ``QP_CAP``. The per-QP count may be a few cycles old. A grant
 reserves an entry until the credited event is enqueued. Placement emits an
-RX_DATA for every packet it gets, closed QP or not, so credits are never
-returned, only consumed.
+RX_DATA for every packet it gets, closed QP or not, so every credit is used
+by an event. An event that merges uses its credit and returns the entry, so
+the entry is free again two cycles after the enqueue and the QP's count
+does not grow.
+
+Merging. An RX_DATA merges into the tail of its QP's list when the tail is
+an RX_DATA, the tail is still queued after every dequeue issued up to the
+enqueue's cycle (so no dequeue reads it while it changes), and the tail
+stands for fewer than 255 accepted packets. The events of a QP come from
+placement in packet order and carry snapshots of its state, so the merged
+entry keeps the newer event with these changes, and the pipeline ends in
+the state it would reach from the events one by one:
+
+- ``ack_now`` is the OR of the two.
+- ``folded`` is the number of ACCEPTED packets of the earlier events in the
+  entry.
+- When a placed PSN of an earlier event is above the newer rcv_nxt and
+  later than the newer event's own placed PSN, ``psn_low`` takes its bits
+  8:0 and ``kept`` is set. Otherwise the newer ``psn_low`` stays and
+  ``kept`` is clear.
+
+Every other kind, and an RX_DATA behind any other kind, takes an entry of
+its own. Placement leaves ``folded`` and ``kept`` clear. A merge gives no
+notice, because the tail's own enqueue gave one and the tail is still
+queued.
 
 Sources. ``ack_ev`` (parser, credited), ``rx_ev`` (placement, credited
 RX_DATA, or uncredited RX_COMPLETE entered only when free entries minus
 credits outstanding exceed ``ev_reserved``, otherwise dropped and counted as
 PL_COMPLETE_SKIPPED), ``tmr_ev`` and ``host_ev`` (may use the reserve, wait
-while no entry is free). Network sources go first. Every enqueue gives a
-notice (``notice_valid``, ``notice_qpn``) in the same or the next cycle.
+while no entry is free). Network sources go first. Every enqueue that takes
+an entry gives a notice (``notice_valid``, ``notice_qpn``) two cycles after
+it, once the merge is decided.
 
 Dequeue. ``deq_valid`` with ``deq_qpn`` from the scheduler gives
 ``out_valid`` with the QP's oldest event exactly two cycles later, with
@@ -420,9 +444,12 @@ current one:
 Receiver (pipeline side)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-RX_DATA with ``ack_now`` clear and outcome ACCEPTED counts ack_count. An ACK
-is sent when ack_count reaches ACK_COALESCE, for every RX_DATA with
-``ack_now`` set and for every RX_COMPLETE. Sending an ACK clears ack_count.
+An RX_DATA stands for n accepted packets, ``folded`` plus one when its
+outcome is ACCEPTED. ``folded`` is zero unless the event buffer merged
+earlier events into it. With ``ack_now`` clear and n above zero, n is added
+to ack_count. An ACK is sent when
+ack_count reaches ACK_COALESCE, for every RX_DATA with ``ack_now`` set and
+for every RX_COMPLETE. Sending an ACK clears ack_count.
 The ACK (GI_ACK) takes rcv_nxt, SACK map and confirmed count from the event
 and the highest PSN received h, in psn_b, from the context.
 
@@ -430,8 +457,9 @@ The context keeps h per QP, and QP_CMD open clears it. RX_DATA carries bits
 8:0 of the packet's PSN p. A placed packet (ACCEPTED or LENGTH_ERROR) lies at
 most 255 above the event's rcv_nxt or at most 256 below it, so the 9-bit
 difference p − rcv_nxt tells the two apart. h becomes the later of h and p
-when p is above rcv_nxt, else the later of h and rcv_nxt − 1. RX_COMPLETE
-raises h to its rcv_nxt − 1 the same way.
+when p is above rcv_nxt and the event is placed or has ``kept`` set, else
+the later of h and rcv_nxt − 1. RX_COMPLETE raises h to its rcv_nxt − 1 the
+same way.
 
 Packet generator
 ~~~~~~~~~~~~~~~~

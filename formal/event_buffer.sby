@@ -13,8 +13,8 @@ order: depth 12
 
 [engines]
 accounting: smtbmc yices
-entry: smtbmc boolector
-order: smtbmc boolector
+entry: smtbmc yices
+order: smtbmc yices
 
 [script]
 accounting: read_slang -DSYNTHESIS -DACCOUNTING nv_pkg.sv nv_fifo.sv nv_ram_1r1w.sv nv_event_buffer_free.sv nv_event_buffer_credit.sv nv_event_buffer_lists.sv nv_event_buffer.sv nv_event_buffer_formal.sv --top nv_event_buffer_formal

@@ -1,4 +1,4 @@
-// Proof harness of the event buffer: entry accounting and per-QP order of tagged events
+// Proof harness of the event buffer: entry accounting, merges and per-QP order of tagged events
 module nv_event_buffer_formal
   import nv_pkg::*;
 (
@@ -12,6 +12,7 @@ module nv_event_buffer_formal
     input logic           [1:0] rx_tag,
     input qpn_t                 rx_qpn,
     input logic                 rx_credited,
+    input logic                 rx_data,         // RX_DATA, else RX_COMPLETE
     input logic                 tmr_ev_valid,
     input logic           [1:0] tmr_tag,
     input qpn_t                 tmr_qpn,
@@ -41,10 +42,25 @@ module nv_event_buffer_formal
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned QP_AW = $clog2(NUM_QP);
 
-  // A narrow event: the tag stands for the body
+  // A narrow event: the RX_DATA fields a merge reads, and a tag that stands
+  // for the rest of the body. Merges are decided by kind, so the fields stay
+  // zero.
   typedef struct packed {
-    logic [1:0] tag;
-    qpn_t       qpn;
+    logic [1:0]     tag;
+    logic [7:0]     folded;
+    logic           kept;
+    logic [8:0]     psn_low;
+    nv_rx_outcome_e outcome;
+    logic           ack_now;
+    logic [8:0]     rcv_nxt;
+  } rx_data_t;
+
+  typedef struct packed {rx_data_t rx_data;} body_t;
+
+  typedef struct packed {
+    nv_ev_kind_e kind;
+    qpn_t        qpn;
+    body_t       body;
   } event_t;
 
   typedef struct packed {
@@ -56,6 +72,16 @@ module nv_event_buffer_formal
     event_t ev;
     logic   last;
   } deq_event_t;
+
+  function automatic event_t tag_event(input nv_ev_kind_e kind, input qpn_t qpn,
+                                       input logic [1:0] tag);
+    event_t ev;
+    ev = '0;
+    ev.kind = kind;
+    ev.qpn = qpn;
+    ev.body.rx_data.tag = tag;
+    return ev;
+  endfunction
 
   // RESET IN THE FIRST CYCLE
   logic               started = 1'b0;
@@ -100,10 +126,13 @@ module nv_event_buffer_formal
     csr.qp_cap = 16'd2;
   end
 
-  assign ack_ev  = '{tag: ack_tag, qpn: ack_qpn};
-  assign rx_ev   = '{ev: '{tag: rx_tag, qpn: rx_qpn}, credited: rx_credited};
-  assign tmr_ev  = '{tag: tmr_tag, qpn: tmr_qpn};
-  assign host_ev = '{tag: host_tag, qpn: host_qpn};
+  assign ack_ev  = tag_event(EV_RX_ACK, ack_qpn, ack_tag);
+  assign rx_ev   = '{
+          ev: tag_event(rx_data ? EV_RX_DATA : EV_RX_COMPLETE, rx_qpn, rx_tag),
+          credited: rx_credited
+      };
+  assign tmr_ev  = tag_event(EV_TIMEOUT, tmr_qpn, tmr_tag);
+  assign host_ev = tag_event(EV_SEND_WQE, host_qpn, host_tag);
 
   nv_event_buffer #(
       .CFG        (CFG),
@@ -159,6 +188,10 @@ module nv_event_buffer_formal
   logic enters;
   event_t entered;
   logic entered_credited;
+  logic merge_now;  // an event of the cycle before merges into its tail
+  qpn_t merge_qpn;
+  logic [4:0] dequeuable[NUM_QP];  // queued, less a merge decided now
+  logic [1:0] entered_tag;
 
   assign ack_take  = ack_ev_valid && ack_ev_ready;
   assign rx_take   = rx_ev_valid && rx_ev_ready;
@@ -166,6 +199,15 @@ module nv_event_buffer_formal
   assign tmr_take  = tmr_ev_valid && tmr_ev_ready;
   assign host_take = host_ev_valid && host_ev_ready;
   assign enters    = ack_take || rx_enters || tmr_take || host_take;
+  assign merge_now = u_dut.merge;
+  assign merge_qpn = qpn_t'(u_dut.u_lists.e1_idx);
+  assign entered_tag = entered.body.rx_data.tag;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QP; q++) begin
+      dequeuable[q] = queued[q] - 5'(merge_now && merge_qpn == qpn_t'(q));
+    end
+  end
 
   always_comb begin
     entered = host_ev;
@@ -222,7 +264,10 @@ module nv_event_buffer_formal
     end
 
     // dequeues only for QPs with events of earlier cycles
-    if (deq_valid) assume (queued[deq_qpn[QP_AW-1:0]] != '0);
+    if (deq_valid) assume (dequeuable[deq_qpn[QP_AW-1:0]] != '0);
+
+    // RX_DATA is credited and never tagged
+    if (rx_ev_valid && rx_data) assume (rx_credited && rx_tag == 2'd0);
 
     // tags 1 and 2 on the watched QP only, each offered by at most one
     // source and entered at most once, tag 2 after tag 1
@@ -262,7 +307,8 @@ module nv_event_buffer_formal
   m_range: assume property (32'(ack_qpn) < NUM_QP && 32'(rx_qpn) < NUM_QP && 32'(tmr_qpn) < NUM_QP &&
                             32'(host_qpn) < NUM_QP && 32'(deq_qpn) < NUM_QP &&
                             32'(cred_req.qpn) < NUM_QP && 32'(watch_qp) < NUM_QP);
-  m_dequeue: assume property (deq_valid |-> queued[deq_qpn[QP_AW-1:0]] != '0);
+  m_dequeue: assume property (deq_valid |-> dequeuable[deq_qpn[QP_AW-1:0]] != '0);
+  m_rx_data: assume property (rx_ev_valid && rx_data |-> rx_credited && rx_tag == 2'd0);
   m_tag_3: assume property (ack_tag != 2'd3 && rx_tag != 2'd3 && tmr_tag != 2'd3 && host_tag != 2'd3);
   m_tag_credited: assume property (rx_ev_valid && rx_tag != 2'd0 |-> rx_credited);
 
@@ -322,32 +368,31 @@ module nv_event_buffer_formal
       end
     end else begin
       for (int q = 0; q < NUM_QP; q++) begin
-        queued[q] <= queued[q] + 5'(enters && entered.qpn == qpn_t'(q))
-                               - 5'(deq_valid && deq_qpn == qpn_t'(q));
+        queued[q] <= dequeuable[q] + 5'(enters && entered.qpn == qpn_t'(q))
+                                   - 5'(deq_valid && deq_qpn == qpn_t'(q));
         credits[q] <= credits[q] + 4'(cred_rsp_ok && cred_qpn_at_rsp == qpn_t'(q))
                                  - 4'((ack_take && ack_qpn == qpn_t'(q)) ||
                                       (rx_take && rx_credited && rx_qpn == qpn_t'(q)));
       end
-      if (enters && entered.qpn == watch_qp) begin
-        watch_enqs <= watch_enqs + 1'b1;
-        if (entered.tag != 2'd0) begin
-          tag_in[entered.tag]  <= 1'b1;
-          tag_pos[entered.tag] <= watch_enqs;
-        end
+      watch_enqs <= watch_enqs + 5'(enters && entered.qpn == watch_qp)
+                               - 5'(merge_now && merge_qpn == watch_qp);
+      if (enters && entered.qpn == watch_qp && entered_tag != 2'd0) begin
+        tag_in[entered_tag]  <= 1'b1;
+        tag_pos[entered_tag] <= watch_enqs - 5'(merge_now && merge_qpn == watch_qp);
       end
       if (deq_valid && deq_qpn == watch_qp) begin
         watch_deqs <= watch_deqs + 1'b1;
       end
       pipe_valid[0] <= deq_valid;
       pipe_qpn[0]   <= deq_qpn;
-      pipe_last[0]  <= (queued[deq_qpn[QP_AW-1:0]] == 5'd1);
+      pipe_last[0]  <= (dequeuable[deq_qpn[QP_AW-1:0]] == 5'd1);
       pipe_seq[0]   <= watch_deqs;
       pipe_valid[1] <= pipe_valid[0];
       pipe_qpn[1]   <= pipe_qpn[0];
       pipe_last[1]  <= pipe_last[0];
       pipe_seq[1]   <= pipe_seq[0];
-      if (out_valid && out_ev.ev.tag != 2'd0) begin
-        tag_out[out_ev.ev.tag] <= 1'b1;
+      if (out_valid && out_ev.ev.body.rx_data.tag != 2'd0) begin
+        tag_out[out_ev.ev.body.rx_data.tag] <= 1'b1;
       end
     end
   end
@@ -365,6 +410,42 @@ module nv_event_buffer_formal
       if (u_dut.free_valid && u_dut.free_entry == watch_entry) begin
         entry_held <= 1'b0;
       end
+      if (merge_now && u_dut.stage_entry == watch_entry) begin
+        entry_held <= 1'b0;
+      end
+    end
+  end
+
+  // LIST COUNTS OF THE DUT
+  // A merge is decided from the per-QP counts in the list tables, so the
+  // induction ties them to the model's queued counts. The word mirrors the
+  // list's enqueue word, whose last field is the 35-bit tail information.
+  localparam int unsigned COUNT_W = ENTRY_W + 2;
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] tail;
+    logic [COUNT_W-1:0] enq_count;
+    logic [COUNT_W-1:0] unc_count;
+    logic [34:0]        info;
+  } enq_word_t;
+
+  enq_word_t          enq_word [NUM_QP];
+  logic [COUNT_W-1:0] enq_count[NUM_QP];
+  logic [COUNT_W-1:0] deq_count[NUM_QP];
+  logic [COUNT_W-1:0] deq_count_cred[NUM_QP];
+  logic [COUNT_W-1:0] deq_count_word[NUM_QP];
+  logic [COUNT_W-1:0] listed_dut[NUM_QP];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QP; q++) begin
+      enq_word[q] = u_dut.u_lists.u_enq_ram.g_flops.mem[q];
+      enq_count[q] = u_dut.u_lists.u_enq_count_ram.g_flops.mem[q];
+      deq_count[q] = u_dut.u_lists.u_deq_count_enq_ram.g_flops.mem[q];
+      deq_count_cred[q] = u_dut.u_lists.u_deq_count_cred_ram.g_flops.mem[q];
+      deq_count_word[q] = u_dut.u_lists.u_deq_ram.g_flops.mem[q][COUNT_W-1:0];
+      listed_dut[q] = enq_count[q] - deq_count[q]
+          + COUNT_W'(u_dut.u_lists.e1_valid && u_dut.u_lists.e1_idx == QP_AW'(q))
+          - COUNT_W'(u_dut.u_lists.d1_valid && u_dut.u_lists.d1_idx == QP_AW'(q));
     end
   end
 
@@ -372,6 +453,9 @@ module nv_event_buffer_formal
   int unsigned stock;
   int unsigned listed;
   int unsigned credits_held;
+  int unsigned free_total;
+
+  assign free_total = 32'(u_dut.free_count) + 32'(u_dut.reuse_count);
 
   assign stock = ENTRIES - 32'(u_dut.u_free.fresh_next) + 32'(u_dut.u_free.ram_count)
                + 32'(u_dut.u_free.ahead_count) + 32'(u_dut.u_free.read_pending);
@@ -390,15 +474,62 @@ module nv_event_buffer_formal
       // no entry lost: entries on hand in the free list match its count,
       // and free, listed and in-flight entries add up to all of them
       assert (32'(u_dut.free_count) == stock);
-      assert (32'(u_dut.free_count) + listed + 32'(pipe_valid[0]) + 32'(pipe_valid[1]) == ENTRIES);
+      assert (free_total + listed + 32'(pipe_valid[0]) + 32'(pipe_valid[1]) == ENTRIES);
 
       // credited events always find an entry
-      assert (32'(u_dut.free_count) >= 32'(u_dut.credits_out) + 32'(cred_rsp_ok));
+      assert (free_total >= 32'(u_dut.credits_out) + 32'(cred_rsp_ok));
 
       // induction helpers
       assert (pipe_valid[0] == u_dut.u_lists.d1_valid);
       assert (pipe_valid[1] == u_dut.u_lists.d2_valid);
-      assert (u_dut.spare + u_dut.credits_out == u_dut.free_count);
+      assert (32'(u_dut.spare) + 32'(u_dut.credits_out) == free_total);
+      assert (u_dut.reuse_count <= 2'd2);
+      assert (u_dut.reuse_count != 2'd2 || !u_dut.u_lists.e1_valid);
+      assert (!u_dut.u_lists.e1_valid || 32'(u_dut.u_lists.e1_idx) < NUM_QP);
+
+      // list tables against the model, and the read data of the stages
+      if (u_dut.init_done) begin
+        for (int q = 0; q < NUM_QP; q++) begin
+          assert (enq_word[q].enq_count == enq_count[q]);
+          assert (deq_count_cred[q] == deq_count[q] && deq_count_word[q] == deq_count[q]);
+          assert (COUNT_W'(queued[q]) == listed_dut[q] && 32'(queued[q]) <= ENTRIES);
+        end
+        if (u_dut.u_lists.ew_valid) begin
+          assert (u_dut.u_lists.u_enq_ram.g_flops.mem[u_dut.u_lists.ew_idx] ==
+                  u_dut.u_lists.ew_enq_state);
+        end
+        if (u_dut.u_lists.d2_valid) begin
+          assert (deq_count[u_dut.u_lists.d2_idx] == u_dut.u_lists.d2_deq_count);
+        end
+        if (u_dut.u_lists.e1_valid && !(u_dut.u_lists.ew_valid &&
+                                        u_dut.u_lists.ew_idx == u_dut.u_lists.e1_idx)) begin
+          assert (u_dut.u_lists.enq_rdata == u_dut.u_lists.u_enq_ram.g_flops.mem[u_dut.u_lists.e1_idx]);
+        end
+        if (u_dut.u_lists.e1_valid && !(u_dut.u_lists.d2_valid &&
+                                        u_dut.u_lists.d2_idx == u_dut.u_lists.e1_idx)) begin
+          assert (u_dut.u_lists.deq_count_for_enq == deq_count[u_dut.u_lists.e1_idx]);
+        end
+        if (u_dut.u_lists.d1_valid && !(u_dut.u_lists.ew_valid &&
+                                        u_dut.u_lists.ew_idx == u_dut.u_lists.d1_idx)) begin
+          assert (u_dut.u_lists.enq_count_for_deq == enq_count[u_dut.u_lists.d1_idx]);
+        end
+        if (u_dut.u_lists.d1_valid && !(u_dut.u_lists.d2_valid &&
+                                        u_dut.u_lists.d2_idx == u_dut.u_lists.d1_idx)) begin
+          assert (u_dut.u_lists.deq_rdata[COUNT_W-1:0] == deq_count[u_dut.u_lists.d1_idx]);
+        end
+      end
+      if (!u_dut.init_done) begin
+        assert (!u_dut.u_lists.e1_valid && !u_dut.u_lists.ew_valid);
+        assert (!u_dut.u_lists.d1_valid && !u_dut.u_lists.d2_valid);
+        for (int q = 0; q < NUM_QP; q++) begin
+          assert (queued[q] == '0);
+          if (32'(q) < 32'(u_dut.sweep_idx)) begin
+            assert (enq_word[q].enq_count == '0 && enq_count[q] == '0 && deq_count[q] == '0);
+            assert (deq_count_cred[q] == '0 && deq_count_word[q] == '0);
+          end
+        end
+      end
+      if (merge_now) assert (queued[merge_qpn[QP_AW-1:0]] >= 5'd2);
       assert (32'(u_dut.spare) <= ENTRIES);
       assert (32'(u_dut.credits_out) == credits_held);
       assert (!cred_rsp_ok || cred_rsp_valid);
@@ -417,6 +548,10 @@ module nv_event_buffer_formal
       // and returned only while held
       if (u_dut.enq_valid && u_dut.alloc_entry == watch_entry) assert (!entry_held);
       if (u_dut.free_valid && u_dut.free_entry == watch_entry) assert (entry_held);
+      if (merge_now && u_dut.stage_entry == watch_entry) assert (entry_held);
+      if (u_dut.reuse_count != 2'd0 && u_dut.reuse_entry[0] == watch_entry) assert (!entry_held);
+      if (u_dut.reuse_count == 2'd2 && u_dut.reuse_entry[1] == watch_entry) assert (!entry_held);
+      if (u_dut.reuse_count == 2'd2) assert (u_dut.reuse_entry[0] != u_dut.reuse_entry[1]);
 `endif
 
 `ifdef ORDER
@@ -428,12 +563,12 @@ module nv_event_buffer_formal
         assert (out_ev.last == pipe_last[1]);
         if (pipe_qpn[1] == watch_qp) begin
           for (int t = 1; t < 3; t++) begin
-            if (tag_in[t] && pipe_seq[1] == tag_pos[t]) assert (out_ev.ev.tag == 2'(t));
-            if (out_ev.ev.tag == 2'(t)) assert (tag_in[t] && pipe_seq[1] == tag_pos[t]);
+            if (tag_in[t] && pipe_seq[1] == tag_pos[t]) assert (out_ev.ev.body.rx_data.tag == 2'(t));
+            if (out_ev.ev.body.rx_data.tag == 2'(t)) assert (tag_in[t] && pipe_seq[1] == tag_pos[t]);
           end
         end
       end
-      if (out_valid && out_ev.ev.tag == 2'd2) assert (tag_out[1]);
+      if (out_valid && out_ev.ev.body.rx_data.tag == 2'd2) assert (tag_out[1]);
 `endif
     end
   end
@@ -443,22 +578,23 @@ module nv_event_buffer_formal
   // runs of this harness. The solver reads only the immediate form above.
 `ifndef SYNTHESIS
   a_stock: assert property (32'(u_dut.free_count) == stock);
-  a_all_entries: assert property (32'(u_dut.free_count) + listed + 32'(pipe_valid[0]) +
+  a_all_entries: assert property (free_total + listed + 32'(pipe_valid[0]) +
                                   32'(pipe_valid[1]) == ENTRIES);
-  a_credit_entry: assert property (32'(u_dut.free_count) >= 32'(u_dut.credits_out) + 32'(cred_rsp_ok));
+  a_credit_entry: assert property (free_total >= 32'(u_dut.credits_out) + 32'(cred_rsp_ok));
   a_credits: assert property (32'(u_dut.credits_out) == credits_held &&
-                              u_dut.spare + u_dut.credits_out == u_dut.free_count);
+                              32'(u_dut.spare) + 32'(u_dut.credits_out) == free_total);
   a_alloc_free: assert property (u_dut.enq_valid && u_dut.alloc_entry == watch_entry |-> !entry_held);
   a_free_held: assert property (u_dut.free_valid && u_dut.free_entry == watch_entry |-> entry_held);
+  a_merge_held: assert property (merge_now && u_dut.stage_entry == watch_entry |-> entry_held);
   a_out_qp: assert property (pipe_valid[1] |->
                              out_valid && out_ev.ev.qpn == pipe_qpn[1] && out_ev.last == pipe_last[1]);
-  a_tag_out_after: assert property (out_valid && out_ev.ev.tag == 2'd2 |-> tag_out[1]);
+  a_tag_out_after: assert property (out_valid && out_ev.ev.body.rx_data.tag == 2'd2 |-> tag_out[1]);
 
   for (genvar t = 1; t < 3; t++) begin : g_order_sva
     // The dequeue count wraps in a long run, so the place is checked until the tag leaves.
     a_tag_place: assert property (pipe_valid[1] && pipe_qpn[1] == watch_qp && tag_in[t] && !tag_out[t] &&
-                                  pipe_seq[1] == tag_pos[t] |-> out_ev.ev.tag == 2'(t));
-    a_tag_once: assert property (pipe_valid[1] && pipe_qpn[1] == watch_qp && out_ev.ev.tag == 2'(t) |->
+                                  pipe_seq[1] == tag_pos[t] |-> out_ev.ev.body.rx_data.tag == 2'(t));
+    a_tag_once: assert property (pipe_valid[1] && pipe_qpn[1] == watch_qp && out_ev.ev.body.rx_data.tag == 2'(t) |->
                                  tag_in[t] && pipe_seq[1] == tag_pos[t]);
   end
 `endif

@@ -79,6 +79,26 @@ module nv_event_buffer
   logic        free_valid;
   entry_t      free_entry;
   free_count_t free_count;
+  logic        list_alloc_valid;
+  entry_t      list_alloc_entry;
+  logic        list_alloc_take;
+
+  // MERGE
+  typedef struct packed {
+    logic       rx_data;     // tail is an RX_DATA
+    logic       ack_now;
+    logic [7:0] count;       // accepted packets the tail stands for
+    logic       high_valid;  // high_psn is placed above the tail's rcv_nxt
+    psn_t       high_psn;
+  } tail_info_t;
+
+  event_t      stage_event;
+  entry_t      stage_entry;
+  logic        tail_open;
+  tail_info_t  tail_info;
+  tail_info_t  info_wdata;
+  logic        merge;
+  event_t      merge_event;
 
   // Entries free and not held for an outstanding credit
   // A grant reaches these counts one cycle late, to keep the credit check
@@ -173,6 +193,41 @@ module nv_event_buffer
     end
   end
 
+  // RETURNED ENTRIES
+  // The entry of an enqueue that merged comes back here and is handed out
+  // before the free list's. The store grows only in a cycle without an
+  // enqueue, and the next cycle then has no merge, so two places suffice.
+  logic   [1:0] reuse_count;
+  entry_t       reuse_entry [2];
+  logic         reuse_pop;
+
+  assign reuse_pop       = enq_valid && (reuse_count != '0);
+  assign alloc_valid     = list_alloc_valid || (reuse_count != '0);
+  assign alloc_entry     = (reuse_count != '0) ? reuse_entry[0] : list_alloc_entry;
+  assign list_alloc_take = enq_valid && (reuse_count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reuse_count <= '0;
+    end else begin
+      reuse_count <= reuse_count + 2'(merge) - 2'(reuse_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case ({
+      merge, reuse_pop
+    })
+      2'b11:   reuse_entry[0] <= stage_entry;
+      2'b10: begin
+        reuse_entry[0] <= stage_entry;
+        reuse_entry[1] <= reuse_entry[0];
+      end
+      2'b01:   reuse_entry[0] <= reuse_entry[1];
+      default: ;
+    endcase
+  end
+
   // CREDITS
   logic      credit_room;
   logic      count_rd_valid;
@@ -216,8 +271,8 @@ module nv_event_buffer
       spare       <= free_count_t'(ENTRIES);
       credits_out <= '0;
     end else begin
-      spare       <= spare + free_count_t'(free_valid) - free_count_t'(enq_uncredited) -
-          free_count_t'(grant_late);
+      spare       <= spare + free_count_t'(free_valid) + free_count_t'(merge) -
+          free_count_t'(enq_uncredited) - free_count_t'(grant_late);
       credits_out <= credits_out + free_count_t'(grant_late) - free_count_t'(enq_credited);
     end
   end
@@ -227,20 +282,72 @@ module nv_event_buffer
   ) u_free (
       .clk        (clk),
       .rst_n      (rst_n),
-      .alloc_valid(alloc_valid),
-      .alloc_entry(alloc_entry),
-      .alloc_take (enq_valid),
+      .alloc_valid(list_alloc_valid),
+      .alloc_entry(list_alloc_entry),
+      .alloc_take (list_alloc_take),
       .free_valid (free_valid),
       .free_entry (free_entry),
       .free_count (free_count)
   );
+
+  // MERGE DECISION
+  // An RX_DATA folds into a tail RX_DATA of its QP. The merged event keeps
+  // the newer snapshot, the OR of ack_now, the accepted count and the
+  // highest placed PSN still above the newer rcv_nxt.
+  nv_rx_outcome_e       stage_outcome;
+  logic                 stage_ack_now;
+  psn_t                 stage_rcv_nxt;
+  logic                 stage_rx_data;
+  logic                 stage_accepted;
+  logic           [8:0] stage_offset;
+  logic                 stage_above;
+  psn_t                 tail_distance;
+  logic                 tail_above;
+  logic                 keep_tail;
+
+  assign stage_outcome = stage_event.body.rx_data.outcome;
+  assign stage_ack_now = stage_event.body.rx_data.ack_now;
+  assign stage_rcv_nxt = stage_event.body.rx_data.rcv_nxt;
+  assign stage_rx_data = (stage_event.kind == EV_RX_DATA);
+  assign stage_accepted = (stage_outcome == RXO_ACCEPTED);
+  assign stage_offset = stage_event.body.rx_data.psn_low - stage_rcv_nxt[8:0];
+  assign stage_above = (stage_accepted || (stage_outcome == RXO_LENGTH_ERROR)) &&
+      !stage_offset[8] && (stage_offset != '0);
+  assign tail_distance = tail_info.high_psn - stage_rcv_nxt;
+  assign tail_above = tail_info.high_valid && (tail_distance[PSN_W-1:8] == '0) &&
+      (tail_distance[7:0] != '0);
+  assign keep_tail = tail_above && (!stage_above || (tail_distance[7:0] > stage_offset[7:0]));
+  assign merge = tail_open && stage_rx_data && tail_info.rx_data && (tail_info.count != '1);
+
+  always_comb begin
+    merge_event = stage_event;
+    merge_event.body.rx_data.ack_now = stage_ack_now || tail_info.ack_now;
+    merge_event.body.rx_data.folded = tail_info.count;
+    if (keep_tail) begin
+      merge_event.body.rx_data.psn_low = tail_info.high_psn[8:0];
+      merge_event.body.rx_data.kept = 1'b1;
+    end
+  end
+
+  always_comb begin
+    info_wdata = '0;
+    if (stage_rx_data) begin
+      info_wdata.rx_data = 1'b1;
+      info_wdata.ack_now = stage_ack_now || (merge && tail_info.ack_now);
+      info_wdata.count = (merge ? tail_info.count : '0) + 8'(stage_accepted);
+      info_wdata.high_valid = (merge && keep_tail) || stage_above;
+      info_wdata.high_psn   = (merge && keep_tail) ? tail_info.high_psn :
+          stage_rcv_nxt + PSN_W'(stage_offset);
+    end
+  end
 
   // LISTS
   nv_event_buffer_lists #(
       .NUM_QP     (NUM_QP),
       .ENTRIES    (ENTRIES),
       .event_t    (event_t),
-      .deq_event_t(deq_event_t)
+      .deq_event_t(deq_event_t),
+      .INFO_W     ($bits(tail_info_t))
   ) u_lists (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -251,6 +358,13 @@ module nv_event_buffer
       .enq_entry     (alloc_entry),
       .enq_credited  (enq_credited),
       .enq_event     (enq_event),
+      .stage_event   (stage_event),
+      .stage_entry   (stage_entry),
+      .tail_open     (tail_open),
+      .tail_info     (tail_info),
+      .merge         (merge),
+      .merge_event   (merge_event),
+      .info_wdata    (info_wdata),
       .notice_valid  (notice_valid),
       .notice_qpn    (notice_qpn),
       .deq_valid     (deq_valid),
@@ -307,19 +421,28 @@ module nv_event_buffer
   assert property (cred_req_valid |-> (32'(cred_req.qpn) < NUM_QP));
   a_out_two_cycles :
   assert property (deq_valid |-> ##2 out_valid);
-  a_notice_next_cycle :
-  assert property (enq_valid |=> notice_valid && (notice_qpn == $past(enq_event.qpn)));
+  a_notice :
+  assert property (enq_valid |=> ##1 (notice_valid == !$past(
+      merge
+  )) && (notice_qpn == $past(
+      enq_event.qpn, 2
+  )));
+  a_reuse_count :
+  assert property (reuse_count <= 2'd2 && (reuse_count != 2'd2 || !merge));
+  a_fresh_rx_data :
+  assert property (enq_valid && (enq_event.kind == EV_RX_DATA) |->
+    (enq_event.body.rx_data.folded == '0) && !enq_event.body.rx_data.kept);
 
   // Entry accounting
   a_credit_held :
   assert property (enq_credited |-> 32'(credits_out) + 32'(grant_late) != 0);
   a_spare :
-  assert property (32'(spare) + 32'(credits_out) == 32'(free_count));
+  assert property (32'(spare) + 32'(credits_out) == 32'(free_count) + 32'(reuse_count));
   a_credited_not_starved :
-  assert property (32'(free_count) >= 32'(credits_out) + 32'(grant_late));
+  assert property (32'(free_count) + 32'(reuse_count) >= 32'(credits_out) + 32'(grant_late));
   a_entries_conserved :
-  assert property (32'(free_count) + u_lists.listed_count + 32'(u_lists.e1_valid) +
-    32'(u_lists.d2_valid) == ENTRIES);
+  assert property (32'(free_count) + 32'(reuse_count) + u_lists.listed_count +
+    32'(u_lists.e1_valid) + 32'(u_lists.d2_valid) == ENTRIES);
 
   // Shadow state of entries: set while allocated, cleared when freed
   logic in_use[ENTRIES];
@@ -332,6 +455,9 @@ module nv_event_buffer
     end else begin
       if (enq_valid) begin
         in_use[alloc_entry] <= 1'b1;
+      end
+      if (merge) begin
+        in_use[stage_entry] <= 1'b0;
       end
       if (free_valid) begin
         in_use[free_entry] <= 1'b0;

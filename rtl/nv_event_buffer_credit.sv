@@ -27,6 +27,7 @@ module nv_event_buffer_credit #(
 
   // READ
   logic               check_valid;
+  logic               check_swept;  // requested after the sweep, so the counts are read
   logic   [QP_AW-1:0] check_idx;
   count_t             granted_rdata;
 
@@ -36,9 +37,11 @@ module nv_event_buffer_credit #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid <= 1'b0;
+      check_swept <= 1'b0;
       check_idx   <= '0;
     end else begin
       check_valid <= req_valid;
+      check_swept <= init_done;
       check_idx   <= req_idx;
     end
   end
@@ -57,7 +60,8 @@ module nv_event_buffer_credit #(
   assign granted   = (last_grant && (last_idx == check_idx)) ? last_granted : granted_rdata;
   assign held      = granted + count_unc - count_deq;
   assign under_cap = 32'(held) < 32'(qp_cap);
-  assign grant     = check_valid && init_done && under_cap && room;
+  // A request in the sweep's last cycle reads a count not yet cleared.
+  assign grant     = check_valid && check_swept && under_cap && room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

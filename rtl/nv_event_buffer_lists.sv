@@ -6,6 +6,7 @@ module nv_event_buffer_lists
     parameter int unsigned ENTRIES = 16384,
     parameter type event_t = nv_event_t,
     parameter type deq_event_t = nv_deq_event_t,
+    parameter int unsigned INFO_W = 1,
     localparam int unsigned QP_AW = $clog2(NUM_QP),
     localparam int unsigned ENTRY_W = $clog2(ENTRIES),
     localparam int unsigned COUNT_W = ENTRY_W + 2
@@ -20,6 +21,14 @@ module nv_event_buffer_lists
     input  logic       [ENTRY_W-1:0] enq_entry,
     input  logic                     enq_credited,
     input  event_t                   enq_event,
+    // merge into the tail, decided in E1
+    output event_t                   stage_event,
+    output logic       [ENTRY_W-1:0] stage_entry,
+    output logic                     tail_open,
+    output logic       [ INFO_W-1:0] tail_info,
+    input  logic                     merge,
+    input  event_t                   merge_event,
+    input  logic       [ INFO_W-1:0] info_wdata,
     output logic                     notice_valid,
     output qpn_t                     notice_qpn,
     // dequeue
@@ -42,9 +51,10 @@ module nv_event_buffer_lists
 
   // Enqueue side of a list, read back by the enqueue pipeline
   typedef struct packed {
-    entry_t tail;
-    count_t enq_count;
-    count_t unc_count;  // uncredited enqueues, for the cap
+    entry_t            tail;
+    count_t            enq_count;
+    count_t            unc_count;  // uncredited enqueues less merges, for the cap
+    logic [INFO_W-1:0] info;       // what a merge needs of the tail event
   } enq_word_t;
 
   // Dequeue side of a list, read back by the dequeue pipeline
@@ -173,22 +183,37 @@ module nv_event_buffer_lists
   assign enq_meets_deq = d1_valid && (d1_idx == e1_idx);
   assign list_empty = enq_meets_deq ? d1_last : (enq_state.enq_count == enq_deq_count);
 
+  // ENQUEUE: MERGE
+  // The tail may take a merge while it stays queued after the dequeue in D1,
+  // because only the head is read then. A merge keeps the tail and the
+  // enqueue count, and its entry goes back unused. The counts are summed
+  // both ways ahead of the merge select, which comes late.
+  entry_t event_waddr;
+  event_t event_wdata;
+
+  assign stage_event = e1_event;
+  assign stage_entry = e1_entry;
+  assign tail_open = e1_valid && !list_empty;
+  assign tail_info = enq_state.info;
+  assign event_waddr = merge ? enq_state.tail : e1_entry;
+  assign event_wdata = merge ? merge_event : e1_event;
+
   // ENQUEUE: WRITES
   assign enq_we = sweep_valid || e1_valid;
   assign enq_waddr = sweep_valid ? sweep_idx : e1_idx;
-  assign enq_count_wdata = sweep_valid ? '0 : enq_state.enq_count + 1'b1;
-  assign unc_count_wdata = sweep_valid ? '0 : enq_state.unc_count + count_t'(!e1_credited);
+  assign enq_count_wdata = sweep_valid ? '0 : merge ? enq_state.enq_count :
+      enq_state.enq_count + 1'b1;
+  assign unc_count_wdata = sweep_valid ? '0 : merge ? enq_state.unc_count - count_t'(e1_credited) :
+      enq_state.unc_count + count_t'(!e1_credited);
   assign enq_wdata = enq_word_t'{
-          tail: e1_entry,
+          tail: event_waddr,
           enq_count: enq_count_wdata,
-          unc_count: unc_count_wdata
+          unc_count: unc_count_wdata,
+          info: sweep_valid ? '0 : info_wdata
       };
   assign first_we = e1_valid && list_empty;
-  assign next_we = e1_valid && !list_empty;
+  assign next_we = e1_valid && !list_empty && !merge;
   assign next_waddr = enq_state.tail;
-
-  assign notice_valid = e1_valid;
-  assign notice_qpn = e1_event.qpn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,11 +221,15 @@ module nv_event_buffer_lists
       ew_idx       <= '0;
       ew_enq_state <= '0;
       ew_first     <= 1'b0;
+      notice_valid <= 1'b0;
+      notice_qpn   <= '0;
     end else begin
       ew_valid     <= e1_valid;
       ew_idx       <= e1_idx;
       ew_enq_state <= enq_wdata;
       ew_first     <= list_empty;
+      notice_valid <= e1_valid && !merge;
+      notice_qpn   <= e1_event.qpn;
     end
   end
 
@@ -381,8 +410,8 @@ module nv_event_buffer_lists
   ) u_event_ram (
       .clk  (clk),
       .we   (e1_valid),
-      .waddr(e1_entry),
-      .wdata(e1_event),
+      .waddr(event_waddr),
+      .wdata(event_wdata),
       .re   (d1_valid),
       .raddr(d1_entry),
       .rdata(event_rdata)
@@ -418,14 +447,14 @@ module nv_event_buffer_lists
       end
       listed_count <= 0;
     end else begin
-      if (e1_valid) begin
+      if (e1_valid && !merge) begin
         listed[e1_entry] <= 1'b1;
         owner[e1_entry]  <= e1_idx;
       end
       if (d1_valid) begin
         listed[d1_entry] <= 1'b0;
       end
-      listed_count <= listed_count + 32'(e1_valid) - 32'(d1_valid);
+      listed_count <= listed_count + 32'(e1_valid && !merge) - 32'(d1_valid);
     end
   end
 
@@ -435,6 +464,10 @@ module nv_event_buffer_lists
   assert property (d1_valid |-> (queued != '0) && (32'(queued) <= ENTRIES));
   a_enq_entry_unlisted :
   assert property (e1_valid |-> !listed[e1_entry]);
+  a_merge_open_tail :
+  assert property (merge |-> tail_open && listed[enq_state.tail] && (owner[enq_state.tail] == e1_idx));
+  a_merge_not_read :
+  assert property (merge && d1_valid |-> enq_state.tail != d1_entry);
   a_deq_entry_owned :
   assert property (d1_valid |-> listed[d1_entry] && (owner[d1_entry] == d1_idx));
   a_out_qpn :

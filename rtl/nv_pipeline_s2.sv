@@ -177,13 +177,21 @@ module nv_pipeline_s2
   assign rto_double   = (ctx.rto > (RTO_MAX >> 1)) ? RTO_MAX : (ctx.rto << 1);
 
   // RECEIVER ACK COALESCING
+  // A merged RX_DATA stands for its own packet and the accepted ones folded into it.
+  logic [  ACK_CNT_W:0] rx_count;
+  logic [  ACK_CNT_W:0] ack_count_sum;
   logic [ACK_CNT_W-1:0] ack_count_next;
   logic                 rx_accepted;
+  logic                 rx_counts;
   logic                 rx_send;
 
-  assign ack_count_next = ctx.ack_count + 1'b1;
-  assign rx_accepted    = (rx_data.outcome == RXO_ACCEPTED);
-  assign rx_send        = rx_data.ack_now || (rx_accepted && (ack_count_next >= ack_coalesce));
+  assign rx_accepted = (rx_data.outcome == RXO_ACCEPTED);
+  assign rx_count = (ACK_CNT_W + 1)'(rx_data.folded) + (ACK_CNT_W + 1)'(rx_accepted);
+  assign rx_counts = (rx_count != '0);
+  assign ack_count_sum = (ACK_CNT_W + 1)'(ctx.ack_count) + rx_count;
+  assign ack_count_next = ack_count_sum[ACK_CNT_W-1:0];
+  assign rx_send        = rx_data.ack_now ||
+      (rx_counts && (ack_count_sum >= (ACK_CNT_W + 1)'(ack_coalesce)));
 
   // RECEIVER HIGHEST PSN
   // The event carries bits 8:0 of the packet's PSN. A placed PSN lies at most
@@ -198,7 +206,7 @@ module nv_pipeline_s2
   psn_t       cpl_high;
 
   assign rx_offset = rx_data.psn_low - rx_data.rcv_nxt[8:0];
-  assign rx_placed = rx_accepted || (rx_data.outcome == RXO_LENGTH_ERROR);
+  assign rx_placed = rx_accepted || (rx_data.outcome == RXO_LENGTH_ERROR) || rx_data.kept;
   assign rx_above = rx_placed && !rx_offset[8] && (rx_offset != '0);
   assign rx_candidate = rx_above ? rx_data.rcv_nxt + PSN_W'(rx_offset) : rx_data.rcv_nxt - 1'b1;
   assign rx_high = (ctx.high_valid && psn_lt(
@@ -430,7 +438,7 @@ module nv_pipeline_s2
             next.gi.psn_a      = rx_data.rcv_nxt;
             next.gi.mask       = rx_data.sack;
             next.gi.msn        = rx_data.conf_msn;
-          end else if (rx_accepted) begin
+          end else if (rx_counts) begin
             next.ctx.ack_count = ack_count_next;
           end
         end

@@ -135,7 +135,9 @@ package nv_pkg;
   } nv_qp_cmd_e;
 
   typedef struct packed {
-    logic [10:0]    spare;
+    logic [1:0]     spare;
+    logic [7:0]     folded;    // accepted packets of earlier events merged into this one
+    logic           kept;      // psn_low is a placed PSN of an earlier merged event
     logic [8:0]     psn_low;   // bits 8:0 of the packet's PSN
     nv_rx_outcome_e outcome;
     logic           ack_now;   // placement asks for an ACK without coalescing

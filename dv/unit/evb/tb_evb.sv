@@ -93,6 +93,16 @@ module tb_evb;
   } credit_item_t;
 
   nv_event_t lists[NUM_QP][$];  // events counted by a dequeue
+  // what a merge needs of each listed event
+  bit tail_rx_data[NUM_QP][$];
+  int tail_count[NUM_QP][$];  // ACCEPTED packets merged into the entry
+  bit tail_ack_now[NUM_QP][$];
+  bit tail_placed[NUM_QP][$];
+  psn_t tail_high[NUM_QP][$];  // latest placed PSN merged into the entry
+  psn_t rcv_state[NUM_QP];  // rcv_nxt of the next RX_DATA
+  int release_at[$];  // cycles a merged enqueue's entry counts free again
+  int last_deq_cycle[NUM_QP];
+  bit last_deq_rx_data[NUM_QP];
   int granted[NUM_QP];
   int uncredited[NUM_QP];
   int dequeued[NUM_QP];
@@ -104,6 +114,7 @@ module tb_evb;
   credit_item_t credit_checks[$];
   int credit_sent[$];  // request cycles
   qpn_t credit_sent_qpn[$];
+  bit credit_sent_swept[$];  // requested after the clearing sweep
 
   int free_entries;  // entries neither listed nor in flight
   int credits_out;
@@ -127,6 +138,11 @@ module tb_evb;
   int reserve_used;  // timer and host enqueues with spare at or under the reserve
   int wait_seen;  // cycles a timer or host source waited with no room
   int outs_seen;
+  int merges;
+  int merges_kept;  // merged entries with an earlier placed PSN kept
+  int merges_saturated;  // RX_DATA refused by a tail at 255 packets
+  int no_merge_kind;  // RX_DATA behind another kind
+  int no_merge_dequeued;  // RX_DATA whose RX_DATA tail left in this cycle or the one before
 
   // SOURCES
   bit ack_busy;
@@ -172,6 +188,38 @@ module tb_evb;
     return ev;
   endfunction
 
+  // Placement's RX_DATA of one QP: rcv_nxt never moves back, and a placed
+  // PSN lies within 256 of it
+  function automatic nv_event_t make_rx_data(input qpn_t qpn);
+    nv_event_t ev;
+    int        offset;
+    int        roll;
+    ev = make_event(EV_RX_DATA, qpn);
+    rcv_state[qpn] += psn_t'(($urandom_range(7) == 0) ? $urandom_range(256) : $urandom_range(2));
+    roll = $urandom_range(99);
+    ev.body.rx_data.outcome = (roll < 60) ? RXO_ACCEPTED : (roll < 70) ? RXO_LENGTH_ERROR :
+        (roll < 80) ? RXO_DUPLICATE : (roll < 90) ? RXO_OUT_OF_WINDOW : RXO_NO_BUFFER;
+    offset = $urandom_range(511) - 256;
+    ev.body.rx_data.rcv_nxt = rcv_state[qpn];
+    ev.body.rx_data.psn_low = 9'(rcv_state[qpn] + psn_t'(offset));
+    ev.body.rx_data.ack_now = ($urandom_range(99) < 25);
+    ev.body.rx_data.folded = '0;
+    ev.body.rx_data.kept = 1'b0;
+    ev.body.rx_data.spare = '0;
+    return ev;
+  endfunction
+
+  // Placed PSN of an RX_DATA, from its bits 8:0 and rcv_nxt
+  function automatic bit placed_psn(input nv_ev_rx_data_t d, output psn_t psn);
+    int offset;
+    offset = int'(9'(d.psn_low - d.rcv_nxt[8:0]));
+    if (offset >= 256) begin
+      offset -= 512;
+    end
+    psn = d.rcv_nxt + psn_t'(offset);
+    return d.outcome inside {RXO_ACCEPTED, RXO_LENGTH_ERROR};
+  endfunction
+
   function automatic qpn_t pick_qp();
     return qp_set[$urandom_range(qp_set.size()-1)];
   endfunction
@@ -194,7 +242,7 @@ module tb_evb;
       pick = $urandom_range(credit_pool.size() - 1);
       qp   = credit_pool[pick];
       credit_pool.delete(pick);
-      rx_ev.ev = make_event(EV_RX_DATA, qp);
+      rx_ev.ev = make_rx_data(qp);
       rx_ev.credited = 1'b1;
       rx_busy = 1'b1;
       rx_age = 0;
@@ -243,8 +291,82 @@ module tb_evb;
   endtask
 
   // CHECK AND UPDATE
+  // An RX_DATA merges into a tail RX_DATA still queued after this cycle's
+  // dequeue, below 255 packets
+  function automatic bit merges_now(input nv_event_t ev);
+    qpn_t q;
+    q = ev.qpn;
+    if (ev.kind != EV_RX_DATA) begin
+      return 1'b0;
+    end
+    if (lists[q].size() == 0) begin
+      if (last_deq_rx_data[q] && last_deq_cycle[q] >= cycle - 1) begin
+        no_merge_dequeued++;
+      end
+      return 1'b0;
+    end
+    if (!tail_rx_data[q][$]) begin
+      no_merge_kind++;
+      return 1'b0;
+    end
+    if (tail_count[q][$] >= 255) begin
+      merges_saturated++;
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic enqueue(input nv_event_t ev, input bit credited);
-    lists[ev.qpn].push_back(ev);
+    qpn_t           q;
+    nv_event_t      merged;
+    nv_ev_rx_data_t d;
+    psn_t           own;
+    bit             own_placed;
+    bit             own_above;
+    bit             earlier_above;
+
+    q = ev.qpn;
+    d = ev.body.rx_data;
+    own_placed = (ev.kind == EV_RX_DATA) && placed_psn(d, own);
+    if (merges_now(ev)) begin
+      merged = ev;
+      merged.body.rx_data.ack_now = d.ack_now || tail_ack_now[q][$];
+      merged.body.rx_data.folded = 8'(tail_count[q][$]);
+      own_above = own_placed && psn_lt(d.rcv_nxt, own);
+      earlier_above = tail_placed[q][$] && psn_lt(d.rcv_nxt, tail_high[q][$]);
+      if (earlier_above && (!own_above || psn_lt(own, tail_high[q][$]))) begin
+        merged.body.rx_data.psn_low = tail_high[q][$][8:0];
+        merged.body.rx_data.kept = 1'b1;
+        merges_kept++;
+      end
+      lists[q][$] = merged;
+      tail_count[q][$] += int'(d.outcome == RXO_ACCEPTED);
+      tail_ack_now[q][$] = merged.body.rx_data.ack_now;
+      if (own_placed && (!tail_placed[q][$] || psn_lt(tail_high[q][$], own))) begin
+        tail_high[q][$] = own;
+      end
+      tail_placed[q][$] |= own_placed;
+      merges++;
+
+      // the credit is used, and the entry is free again two cycles later
+      free_entries--;
+      release_at.push_back(cycle + 2);
+      enqueued++;
+      credits_out--;
+      credits_of[q]--;
+      uncredited[q]--;
+      count_changed[q] = cycle;
+      if (!credited || credits_of[q] < 0) begin
+        fail("merged RX_DATA without a credit in the testbench");
+      end
+      return;
+    end
+    lists[q].push_back(ev);
+    tail_rx_data[q].push_back(ev.kind == EV_RX_DATA);
+    tail_count[q].push_back(int'((ev.kind == EV_RX_DATA) && (d.outcome == RXO_ACCEPTED)));
+    tail_ack_now[q].push_back((ev.kind == EV_RX_DATA) && d.ack_now);
+    tail_placed[q].push_back(own_placed);
+    tail_high[q].push_back(own);
     notices.push_back('{cycle: cycle, qpn: ev.qpn});
     free_entries--;
     enqueued++;
@@ -274,12 +396,17 @@ module tb_evb;
     int           held;
     bit           room;
     bit           ambiguous;
+    bit           swept;
 
     // entries freed and credits granted in the previous cycle count from now
     if (free_next) begin
       free_entries++;
     end
     free_next = 1'b0;
+    while (release_at.size() != 0 && release_at[0] <= cycle) begin
+      void'(release_at.pop_front());
+      free_entries++;
+    end
     if (cred_rsp_valid) begin
       if (credit_checks.size() == 0 || credit_checks[0].cycle != cycle) begin
         fail("credit response without a request two cycles before");
@@ -318,6 +445,12 @@ module tb_evb;
     // dequeue, ordered before this cycle's enqueue
     if (deq_valid) begin
       ev = lists[deq_qpn].pop_front();
+      last_deq_rx_data[deq_qpn] = tail_rx_data[deq_qpn].pop_front();
+      last_deq_cycle[deq_qpn] = cycle;
+      void'(tail_count[deq_qpn].pop_front());
+      void'(tail_ack_now[deq_qpn].pop_front());
+      void'(tail_placed[deq_qpn].pop_front());
+      void'(tail_high[deq_qpn].pop_front());
       item.due = cycle + 2;
       item.ev.ev = ev;
       item.ev.last = (lists[deq_qpn].size() == 0);
@@ -402,12 +535,13 @@ module tb_evb;
     if (credit_sent.size() != 0 && credit_sent[0] == cycle - 1) begin
       void'(credit_sent.pop_front());
       check.qpn = credit_sent_qpn.pop_front();
+      swept = credit_sent_swept.pop_front();
       check.cycle = cycle + 1;
       held = granted[check.qpn] + uncredited[check.qpn] - dequeued[check.qpn];
       room = (spare - int'(uncredited_now)) > RESERVE;
       ambiguous = (count_changed[check.qpn] > cycle - STALE);
-      check.must_grant = init_done && room && !ambiguous && (held < int'(csr.qp_cap));
-      check.must_refuse = !init_done || !room || (!ambiguous && held >= int'(csr.qp_cap));
+      check.must_grant = swept && room && !ambiguous && (held < int'(csr.qp_cap));
+      check.must_refuse = !swept || !room || (!ambiguous && held >= int'(csr.qp_cap));
       if (!check.must_grant && !check.must_refuse) begin
         ambiguous_checks++;
       end
@@ -416,6 +550,7 @@ module tb_evb;
     if (cred_req_valid) begin
       credit_sent.push_back(cycle);
       credit_sent_qpn.push_back(cred_req.qpn);
+      credit_sent_swept.push_back(init_done);
     end
 
     // events out two cycles after their dequeue
@@ -449,7 +584,7 @@ module tb_evb;
       void'(outs.pop_front());
     end
 
-    // notices in the enqueue cycle or the next
+    // notices two cycles after an enqueue that took an entry
     if (notice_valid) begin
       if (notices.size() == 0) begin
         fail("notice without an enqueue");
@@ -460,8 +595,8 @@ module tb_evb;
         end
       end
     end
-    if (notices.size() != 0 && notices[0].cycle < cycle - 1) begin
-      fail("notice later than the cycle after the enqueue");
+    if (notices.size() != 0 && notices[0].cycle < cycle - 2) begin
+      fail("notice later than two cycles after the enqueue");
       void'(notices.pop_front());
     end
 
@@ -529,7 +664,7 @@ module tb_evb;
     guard = 0;
     while (credit_pool.size() != 0 || ack_busy || rx_busy || tmr_busy || host_busy ||
            total_listed() != 0 || outs.size() != 0 || notices.size() != 0 ||
-           credit_checks.size() != 0 || credit_sent.size() != 0) begin
+           credit_checks.size() != 0 || credit_sent.size() != 0 || release_at.size() != 0) begin
       step();
       guard++;
       if (guard > 20 * ENTRIES) begin
@@ -543,9 +678,12 @@ module tb_evb;
            "%s: %0d entries free and %0d credits out after drain", name, free_entries, credits_out
            ));
     end
-    if (u_dut.u_free.free_count != ENTRIES) begin
+    if (u_dut.u_free.free_count + u_dut.reuse_count != ENTRIES) begin
       fail($sformatf(
-           "%s: buffer reports %0d free entries after drain", name, u_dut.u_free.free_count));
+           "%s: buffer reports %0d free entries after drain",
+           name,
+           u_dut.u_free.free_count + u_dut.reuse_count
+           ));
     end
   endtask
 
@@ -553,7 +691,8 @@ module tb_evb;
   // Credits are taken up to the reserve while few of their events are sent,
   // RX_COMPLETE is then dropped, and timer and host events take the reserve
   // but none of the entries held for the outstanding credits. The credited
-  // events then find their entries, and the full buffer churns for a while.
+  // events then find their entries, RX_DATA merging on the full buffer, and
+  // the buffer churns for a while.
   task automatic fill(input string name, input int tmr, input int host);
     int refused_run;
     int start;
@@ -563,7 +702,7 @@ module tb_evb;
       qp_set.push_back(qpn_t'(i * 31 + 1));
     end
     csr.qp_cap = 16'(ENTRIES / 4);
-    set_knobs(100, 15, 15, 0, 0, 0, 0);
+    set_knobs(100, 30, 0, 0, 0, 0, 0);
     refused_run = 0;
     while (refused_run < 40) begin
       step();
@@ -617,12 +756,25 @@ module tb_evb;
       fail($sformatf("%s: timer and host sources did not wait on a full buffer", name));
     end
 
+    start = merges;
     set_knobs(0, 100, 100, 0, 0, 0, 0);
     while (credit_pool.size() != 0 || ack_busy || rx_busy) begin
       step();
     end
-    if (total_listed() != ENTRIES) begin
-      fail($sformatf("%s: %0d entries listed on a full buffer", name, total_listed()));
+    repeat (4) step();
+    if (total_listed() + free_entries != ENTRIES ||
+        u_dut.u_free.free_count + u_dut.reuse_count != free_entries) begin
+      fail($sformatf(
+           "%s: %0d entries listed and %0d free after %0d merges on a full buffer, buffer has %0d",
+           name,
+           total_listed(),
+           free_entries,
+           merges - start,
+           u_dut.u_free.free_count + u_dut.reuse_count
+           ));
+    end
+    if (merges - start < 20) begin
+      fail($sformatf("%s: only %0d merges on a full buffer", name, merges - start));
     end
 
     set_knobs(50, 100, 100, 20, 100, 100, 70);
@@ -651,6 +803,52 @@ module tb_evb;
     set_knobs(100, 100, 100, 0, 0, 0, 40);
     repeat (400) step();
     drain("cap");
+  endtask
+
+  // MERGE
+  // RX_DATA of one QP with no dequeue fold into one entry: each uses its
+  // credit and gives the entry back, so grants go on past the cap.
+  task automatic merge_case();
+    qpn_t qp;
+    int   start_grants;
+    int   start_merges;
+
+    qp = qpn_t'(17);
+    qp_set.delete();
+    qp_set.push_back(qp);
+    csr.qp_cap = 16'd4;
+    set_knobs(100, 0, 100, 0, 0, 0, 0);
+    start_grants = grants;
+    start_merges = merges;
+    repeat (800) step();
+    set_knobs(0, 0, 100, 0, 0, 0, 0);
+    while (credit_pool.size() != 0 || rx_busy || credit_checks.size() != 0) begin
+      step();
+    end
+    repeat (4) step();
+    if (lists[qp].size() > 2 || merges - start_merges < 60 || grants - start_grants < 60) begin
+      fail($sformatf(
+           "merge: %0d entries listed, %0d merges and %0d grants under a cap of 4",
+           lists[qp].size(),
+           merges - start_merges,
+           grants - start_grants
+           ));
+    end
+    if (u_dut.u_free.free_count + u_dut.reuse_count != free_entries ||
+        int'(u_dut.spare) != free_entries - credits_out) begin
+      fail($sformatf(
+           "merge: buffer has %0d free and %0d spare, expected %0d and %0d",
+           u_dut.u_free.free_count + u_dut.reuse_count,
+           u_dut.spare,
+           free_entries,
+           free_entries - credits_out
+           ));
+    end
+
+    // the tail leaving in the enqueue cycle or the one before takes no merge
+    set_knobs(100, 0, 60, 0, 20, 20, 70);
+    repeat (3000) step();
+    drain("merge");
   endtask
 
   initial begin
@@ -685,7 +883,11 @@ module tb_evb;
       dequeued[q] = 0;
       count_changed[q] = 0;
       credits_of[q] = 0;
+      rcv_state[q] = psn_t'(q * 40503);
+      last_deq_cycle[q] = -10;
+      last_deq_rx_data[q] = 1'b0;
     end
+    {merges, merges_kept, merges_saturated, no_merge_kind, no_merge_dequeued} = '0;
     {ack_busy, rx_busy, tmr_busy, host_busy} = '0;
     {enqueued, skipped, wait_must, wait_may, cnt_enqueued, cnt_skipped, cnt_wait} = '0;
     {grants, refusals, ambiguous_checks, reserve_used, wait_seen, outs_seen, ack_age, rx_age} = '0;
@@ -743,6 +945,7 @@ module tb_evb;
     fill("refill", 60, 0);
     fill("refill both", 60, 60);
     cap_case();
+    merge_case();
 
     // mixed traffic at a tight cap
     random_qp_set(12);
@@ -763,6 +966,14 @@ module tb_evb;
     end
     $display("events %0d enqueued, %0d RX_COMPLETE dropped, %0d in the reserve", enqueued, skipped,
              reserve_used);
+    $display("merges %0d, %0d keeping an earlier PSN; no merge: %0d behind another kind, ",
+             merges, merges_kept, no_merge_kind,
+             "%0d with the tail just dequeued, %0d at 255 packets", no_merge_dequeued,
+             merges_saturated);
+    if (merges_kept == 0 || no_merge_kind == 0 || no_merge_dequeued == 0 || merges_saturated == 0)
+    begin
+      fail("a merge case was not reached");
+    end
     $display("credits %0d granted, %0d refused, %0d checks inside the stale-count window", grants,
              refusals, ambiguous_checks);
     $display("timer and host waits: %0d cycles counted", cnt_wait);

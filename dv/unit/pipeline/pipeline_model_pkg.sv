@@ -92,6 +92,8 @@ package pipeline_model_pkg;
     COV_RX_COMPLETE,
     COV_RX_HIGH_ABOVE,
     COV_RX_HIGH_KEPT,
+    COV_RX_MERGED_COUNT,
+    COV_RX_MERGED_KEPT,
     COV_PSN_WRAP,
     COV_SB_UNA_CLEARED,
     NUM_COV
@@ -509,24 +511,30 @@ package pipeline_model_pkg;
   endfunction
 
   // RECEIVER
+  // A merged RX_DATA stands for its own packet and the accepted packets folded
+  // into it, and kept marks psn_low as placed by an earlier merged packet.
   function automatic void do_rx_data(inout m_qp_t q, inout m_out_t o, input nv_ev_rx_data_t d);
     int distance;
+    int packets;
     // Bits 8:0 of the PSN give its distance from rcv_nxt in [-256, 255].
     distance = int'(d.psn_low) - int'(d.rcv_nxt % 512);
     if (distance < -256) distance += 512;
     if (distance > 255) distance -= 512;
-    if ((d.outcome == RXO_ACCEPTED || d.outcome == RXO_LENGTH_ERROR) && distance > 0) begin
+    packets = int'(d.folded) + int'(d.outcome == RXO_ACCEPTED);
+    if ((d.outcome == RXO_ACCEPTED || d.outcome == RXO_LENGTH_ERROR || d.kept) && distance > 0) begin
       raise_high(q, d.rcv_nxt + psn_t'(distance));
       cov[COV_RX_HIGH_ABOVE]++;
+      if (d.kept && !(d.outcome inside {RXO_ACCEPTED, RXO_LENGTH_ERROR})) cov[COV_RX_MERGED_KEPT]++;
     end else begin
       raise_high(q, d.rcv_nxt - 1);
     end
     if (d.ack_now) begin
       send_ack(q, o, d.rcv_nxt, d.sack, d.conf_msn);
       cov[COV_RX_ACK_NOW]++;
-    end else if (d.outcome == RXO_ACCEPTED) begin
-      q.ack_count++;
-      if (q.ack_count == ack_coalesce) begin
+    end else if (packets > 0) begin
+      q.ack_count += packets;
+      if (packets > 1) cov[COV_RX_MERGED_COUNT]++;
+      if (q.ack_count >= ack_coalesce) begin
         send_ack(q, o, d.rcv_nxt, d.sack, d.conf_msn);
         cov[COV_RX_COALESCE]++;
       end else begin

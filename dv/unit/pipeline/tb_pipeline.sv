@@ -363,8 +363,9 @@ module tb_pipeline;
     end
     if (r < 88) begin
       bit accepted;
+      nv_event_t rx;
       accepted = ($urandom_range(0, 9) < 7);
-      return ev_rx_psn(
+      rx = ev_rx_psn(
           q,
           accepted ? RXO_ACCEPTED : nv_rx_outcome_e'($urandom_range(
               1, 4
@@ -381,6 +382,10 @@ module tb_pipeline;
           msn_t'($urandom),
           psn_t'($urandom)
       );
+      // as merged by the event buffer
+      if ($urandom_range(0, 3) == 0) rx.body.rx_data.folded = 8'($urandom_range(0, 255));
+      if ($urandom_range(0, 5) == 0) rx.body.rx_data.kept = 1'b1;
+      return rx;
     end
     if (r < 94) return ev_rx_complete(q, psn_t'($urandom), {$urandom, $urandom}, msn_t'($urandom));
     if (r < 96) return ev_flush(q);
@@ -900,6 +905,7 @@ module tb_pipeline;
 
   task automatic test_receiver();
     m_out_t o;
+    nv_event_t e;
     localparam int Q = 24;
     send(ev_open(Q, 24'h000000, 8), 0, o);
     for (int i = 1; i <= 4; i++) begin
@@ -932,6 +938,26 @@ module tb_pipeline;
     send(ev_open(Q, 24'h000000, 8), 0, o);
     send(ev_rx_psn(Q, RXO_ACCEPTED, 1, 24'h000050, 0, 0, 24'h00004F), 0, o);
     check(o.gi_valid && o.gi.psn_b == 24'h4F, "open forgets the highest PSN");
+    // Merged RX_DATA: folded packets count, a kept PSN raises the highest
+    e = ev_rx(Q, RXO_ACCEPTED, 0, 24'h000053, 0, 0);
+    e.body.rx_data.folded = 8'd2;
+    send(e, 0, o);
+    check(!o.gi_valid, "three packets under ACK_COALESCE");
+    e = ev_rx(Q, RXO_DUPLICATE, 0, 24'h000054, 0, 0);
+    e.body.rx_data.folded = 8'd1;
+    send(e, 0, o);
+    check(o.gi_valid && o.gi.psn_a == 24'h54, "folded packets reach ACK_COALESCE");
+    e = ev_rx(Q, RXO_ACCEPTED, 0, 24'h000055, 0, 0);
+    e.body.rx_data.folded = 8'd9;
+    send(e, 0, o);
+    check(o.gi_valid && o.gi.psn_a == 24'h55, "ten packets send one ACK");
+    e = ev_rx_psn(Q, RXO_DUPLICATE, 1, 24'h000056, 0, 0, 24'h000060);
+    e.body.rx_data.kept = 1'b1;
+    send(e, 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h60, "a kept PSN is the highest");
+    e = ev_rx_psn(Q, RXO_DUPLICATE, 1, 24'h000056, 0, 0, 24'h000070);
+    send(e, 0, o);
+    check(o.gi_valid && o.gi.psn_b == 24'h60, "a duplicate PSN without kept is not");
     drain();
   endtask
 

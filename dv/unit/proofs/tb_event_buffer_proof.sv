@@ -11,6 +11,7 @@ module tb_event_buffer_proof;
   logic     [1:0] tag   [SOURCES];
   qpn_t           qpn   [SOURCES];
   logic           rx_credited = 1'b0;
+  logic           rx_data = 1'b0;
   logic           deq_valid = 1'b0;
   qpn_t           deq_qpn = '0;
   qpn_t           watch_qp;
@@ -22,6 +23,7 @@ module tb_event_buffer_proof;
   int unsigned dequeued;
   int unsigned refused;
   int unsigned empty_cycles;
+  int unsigned merges;
 
   nv_event_buffer_formal u_harness (
       .clk           (clk),
@@ -34,6 +36,7 @@ module tb_event_buffer_proof;
       .rx_tag        (tag[3]),
       .rx_qpn        (qpn[3]),
       .rx_credited   (rx_credited),
+      .rx_data       (rx_data),
       .tmr_ev_valid  (valid[1]),
       .tmr_tag       (tag[1]),
       .tmr_qpn       (qpn[1]),
@@ -101,7 +104,8 @@ module tb_event_buffer_proof;
       for (int s = 0; s < SOURCES; s++) begin
         if (!keep[s]) begin
           automatic qpn_t       next_qpn = qpn_t'($urandom % u_harness.NUM_QP);
-          automatic logic       next_valid = ($urandom % 100) < offer_pct;
+          // ACKs at a third of the rate leave credits for RX_DATA, which merge
+          automatic logic       next_valid = ($urandom % 100) < ((s == 2) ? offer_pct / 3 : offer_pct);
           automatic logic       next_credited = (s == 2) || (s == 3 && $urandom % 2);
           automatic logic [1:0] next_tag = '0;
           if (next_credited && left[next_qpn] == 0) begin
@@ -119,7 +123,10 @@ module tb_event_buffer_proof;
           valid[s] <= next_valid;
           qpn[s]   <= next_qpn;
           tag[s]   <= next_tag;
-          if (s == 3) rx_credited <= next_valid && next_credited;
+          if (s == 3) begin
+            rx_credited <= next_valid && next_credited;
+            rx_data     <= next_valid && next_credited && next_tag == '0;
+          end
         end
       end
 
@@ -129,15 +136,16 @@ module tb_event_buffer_proof;
       deq_valid      <= 1'b0;
       begin
         automatic qpn_t pick = qpn_t'($urandom % u_harness.NUM_QP);
-        if (u_harness.rst_n && u_harness.queued[pick] != '0 && ($urandom % 100) < deq_pct) begin
+        if (u_harness.rst_n && u_harness.dequeuable[pick] != '0 && ($urandom % 100) < deq_pct) begin
           deq_valid <= 1'b1;
           deq_qpn   <= pick;
         end
       end
     end
     @(negedge clk);
-    $display("event buffer proof run: %0d cycles, %0d events entered, %0d dequeued, %0d credits refused, %0d cycles with no free entry, tags out %0d %0d",
-             cycles, entered, dequeued, refused, empty_cycles, u_harness.tag_out[1], u_harness.tag_out[2]);
+    $display("event buffer proof run: %0d cycles, %0d events entered, %0d merged, %0d dequeued, %0d credits refused, %0d cycles with no free entry, tags out %0d %0d",
+             cycles, entered, merges, dequeued, refused, empty_cycles, u_harness.tag_out[1], u_harness.tag_out[2]);
+    if (merges == 0) fail("no RX_DATA merged");
     if (dequeued < cycles / 20) fail($sformatf("only %0d dequeues in %0d cycles", dequeued, cycles));
     if (refused == 0) fail("no credit was refused");
     if (empty_cycles == 0) fail("the free list never ran empty");
@@ -153,7 +161,8 @@ module tb_event_buffer_proof;
       entered += 32'(u_harness.enters);
       dequeued += 32'(deq_valid);
       refused += 32'(u_harness.cred_rsp_valid && !u_harness.cred_rsp_ok);
-      empty_cycles += 32'(u_harness.u_dut.free_count == '0);
+      empty_cycles += 32'(u_harness.u_dut.free_count == '0 && u_harness.u_dut.reuse_count == '0);
+      merges += 32'(u_harness.merge_now);
     end
   end
 

@@ -131,12 +131,15 @@ mutants:
 # COVERAGE (outside CI)
 # Verilator builds the top-level testbench at the layout size, 256 QPs, and the unit testbenches
 # at their own sizes. The RTL compiles at -O1 and the testbench classes at -O0, since at -O1 the
-# classes took far longer to compile than to run.
+# classes took far longer to compile than to run, and -O2 ran no faster.
+# COVERAGE_RUN_JOBS caps the simulations at once, 0 for one a core.
+COVERAGE_RUN_JOBS ?= 0
+
 coverage:
 	python3 scripts/coverage.py --build $(BUILD)/coverage --unit-list dv/unit/units.list \
-	  --top-list dv/tests.list --top tb_top --top-files $(RTL_F) dv/top.f --top-param LAYOUT=1 \
+	  --run-jobs $(COVERAGE_RUN_JOBS) --top-list dv/tests.list --top tb_top --top-files $(RTL_F) dv/top.f --top-param LAYOUT=1 \
 	  --top-skip dv/coverage_skip.list --cover-files dv/nv_tb_cover.sv --cover-gaps dv/coverage_gaps.list \
-	  --known dv/known_failures.list \
+	  --known dv/known_failures.list dv/coverage_known.list \
 	  --config dv/coverage.vlt --rtl-list $(RTL_F) --waivers dv/coverage_waivers.txt
 
 # REGISTER TABLE

@@ -2,6 +2,7 @@
 """Line and branch coverage of the RTL and the test plan's cover points with Verilator."""
 import argparse
 import concurrent.futures as cf
+import heapq
 import os
 import re
 import shlex
@@ -106,23 +107,29 @@ def run(test, binary, build_dir, timeout):
         command.append("+seed=%d" % seed)
     command += plusargs
     start = time.time()
-    try:
-        proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as err:
-        output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-        output += "\nwall-clock timeout after %d s\n" % timeout
-        code = -1
+    # The log is written as the run goes, and wait4 gives the run's own processor time
     with open(log, "w") as handle:
-        handle.write(" ".join(shlex.quote(c) for c in command) + "\n" + output)
+        handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
+        handle.flush()
+        proc = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, proc.kill)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timed_out = not timer.is_alive()
+        timer.cancel()
+        proc.returncode = code = os.waitstatus_to_exitcode(status)
+        if timed_out:
+            handle.write("\nwall-clock timeout after %d s\n" % timeout)
+            code = -1
+    with open(log, errors="replace") as handle:
+        output = handle.read()
     if code != 0 or not PASS_LINE.search(output):
         problem = "run failed (exit %d)" % code
     elif not os.path.exists(dat):
         problem = "no coverage file written"
     else:
         problem = None
-    return name, problem, dat, time.time() - start, log
+    return name, problem, dat, time.time() - start, usage.ru_utime + usage.ru_stime, log
 
 
 # COVERAGE DATA
@@ -307,7 +314,7 @@ def main():
     parser.add_argument("--top-param", action="append", default=[], help="NAME=VALUE of the top-level build")
     parser.add_argument("--top-skip", help="top-level tests left out of coverage: name reason")
     parser.add_argument("--cover-files", nargs="*", default=[], help="files whose cover points must all be hit")
-    parser.add_argument("--known", help="known failures: run name, reason")
+    parser.add_argument("--known", nargs="*", default=[], help="lists of known failures: run name, reason")
     parser.add_argument("--cover-gaps", help="cover points that no test reaches yet: name, reason")
     parser.add_argument("--config", nargs="*", default=[], help="Verilator control files of every build")
     parser.add_argument("--rtl-list", required=True, help="file list of the full RTL")
@@ -315,9 +322,13 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--cores", type=int, default=os.cpu_count() or 2,
                         help="cores that builds and runs may hold at once")
+    parser.add_argument("--run-jobs", type=int, default=0,
+                        help="simulations at once, 0 for as many as --cores allows")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of a unit build")
-    parser.add_argument("--top-build-jobs", type=int, default=6, help="compile jobs of the top-level build")
-    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--top-build-jobs", type=int, default=4, help="compile jobs of the top-level build")
+    parser.add_argument("--shortest-first", action="store_true",
+                        help="top-level runs with the lowest cycle limit first, for early partial results")
+    parser.add_argument("--timeout", type=int, default=14400, help="wall-clock limit of one run in seconds")
     parser.add_argument("--optimize", default="-O1", help="C++ optimization of the RTL's models")
     parser.add_argument("--class-optimize", default="-O0",
                         help="C++ optimization of testbench classes and of code that runs once")
@@ -357,7 +368,9 @@ def main():
     for words in read_list(args.unit_list):
         name, top, filelist, seed = words[:4]
         tests.setdefault((top, (filelist,)), []).append((name, int(seed), words[4:]))
-    known = read_reasons(args.known, "known failure")
+    known = {}
+    for path in args.known:
+        known.update(read_reasons(path, "known failure"))
     # A known failure runs on past its errors to $finish, which writes its coverage file
     for job in tests:
         tests[job] = [(name, seed, plusargs + (["+verilator+error+limit+1000000"] if name in known else []))
@@ -369,41 +382,67 @@ def main():
     built = []
     start = time.time()
     cores = Cores(args.cores)
-    # Longest runs first, by their cycle limit, so that none is left to run alone at the end
-    for job in tests:
-        tests[job].sort(key=lambda row: -max([int(word.split("=", 1)[1]) for word in row[2]
-                                              if word.startswith("+MAX_CYCLES=")] or [0]))
+    run_jobs = min(args.run_jobs or args.cores, args.cores)
+    # Unit runs first, since they are short, then the longest top-level runs by their cycle limit,
+    # so that none is left to run alone at the end. A run thread takes the first waiting run.
+    waiting = []
+    waiting_lock = threading.Lock()
 
-    # One thread per build, and no more run threads than cores so that runs start in order.
-    # The cores that builds and runs hold bound the work at any time.
+    def cycle_limit(plusargs):
+        return max([int(word.split("=", 1)[1]) for word in plusargs if word.startswith("+MAX_CYCLES=")] or [0])
+
+    def next_run():
+        with waiting_lock:
+            test, binary = heapq.heappop(waiting)[2:]
+        return cores.hold(1, 1, run, test, binary, args.build, args.timeout)
+
+    # One thread per build and at most run_jobs run threads. The cores that builds and runs
+    # hold bound the work at any time.
     with cf.ThreadPoolExecutor(max_workers=len(tests)) as builders, \
-            cf.ThreadPoolExecutor(max_workers=args.cores) as runners:
+            cf.ThreadPoolExecutor(max_workers=run_jobs) as runners:
         runs = []
         pending = []
         for job in tests:
             top_level = job == top_job
             flags = list(args.config)
             if top_level:
-                # Without inlining every module is its own class in its own files, so the
-                # compile spreads over the cores instead of waiting on one large file.
-                flags += ["-G" + param for param in args.top_param] + ["--coverage-user", "-fno-inline"]
+                # Modules are inlined. With -fno-inline the compile spreads over more files, but
+                # the model ran one_message at 1.5 times the processor time.
+                flags += ["-G" + param for param in args.top_param] + ["--coverage-user"]
             jobs = args.top_build_jobs if top_level else args.build_jobs
             pending.append(builders.submit(cores.hold, jobs, 1 if top_level else 0, build, job, args.build, flags,
                                            jobs, args.optimize, args.class_optimize))
-        for future in cf.as_completed(pending):
-            job, ok, binary, seconds, log = future.result()
-            print("build %-40s %7.1f s  %s" % (job[0] + " " + " ".join(job[1]), seconds,
-                                               "ok" if ok else "FAIL"), flush=True)
-            if not ok:
-                failures.append("build of %s failed, log %s" % (job[0], log))
-                continue
-            built.append(job)
-            seed_plusarg = reads_seed(files_of(job[1]))
-            for name, seed, plusargs in tests[job]:
-                runs.append(runners.submit(cores.hold, 1, 1, run, (name, seed, plusargs, seed_plusarg), binary,
-                                           args.build, args.timeout))
+        # Top-level runs wait for the unit builds while unit runs are left to start, so that a
+        # rebuilt top level does not take the run threads ahead of the short unit runs
+        held = []
+        unit_builds = len(pending) - (top_job in tests)
+        building = set(pending)
+        while building or held:
+            done, building = cf.wait(building, timeout=2, return_when=cf.FIRST_COMPLETED)
+            for future in done:
+                job, ok, binary, seconds, log = future.result()
+                print("build %-40s %7.1f s  %s" % (job[0] + " " + " ".join(job[1]), seconds,
+                                                   "ok" if ok else "FAIL"), flush=True)
+                unit_builds -= job != top_job
+                if not ok:
+                    failures.append("build of %s failed, log %s" % (job[0], log))
+                else:
+                    built.append(job)
+                    held.append((job, binary))
+            idle = not waiting and sum(not future.done() for future in runs) < run_jobs
+            for job, binary in [row for row in held if row[0] != top_job or not unit_builds or idle]:
+                held.remove((job, binary))
+                seed_plusarg = reads_seed(files_of(job[1]))
+                with waiting_lock:
+                    for name, seed, plusargs in tests[job]:
+                        # A run without a limit has the testbench's, the lowest of the list
+                        limit = cycle_limit(plusargs)
+                        order = limit if args.shortest_first else -limit
+                        heapq.heappush(waiting, ((job == top_job, order, name), len(waiting),
+                                                 (name, seed, plusargs, seed_plusarg), binary))
+                runs += [runners.submit(next_run) for _ in tests[job]]
         for future in cf.as_completed(runs):
-            name, problem, dat, seconds, log = future.result()
+            name, problem, dat, seconds, processor, log = future.result()
             # A known failure does not fail coverage, and what it ran still counts
             counted = os.path.exists(dat) and (not problem or name in known)
             if problem and name in known:
@@ -413,16 +452,17 @@ def main():
                     name, problem, "its coverage counted" if counted else "no coverage file to count"))
             else:
                 state = problem or "pass"
-            print("run   %-40s %7.1f s  %s" % (name, seconds, state), flush=True)
+            print("run   %-40s %7.1f s %7.1f s cpu  %s" % (name, seconds, processor, state), flush=True)
             if problem and name not in known:
                 failures.append("%s: %s, log %s" % (name, problem, log))
             if counted:
                 dats[name] = dat
         for name in sorted(set(known) - {row[0] for rows in tests.values() for row in rows}):
             notes.append("%s is listed as a known failure but was not run" % name)
-    print("builds and runs took %.0f s" % (time.time() - start))
+    print("builds and runs took %.0f s" % (time.time() - start), flush=True)
 
     # Per test
+    merge_start = time.time()
     print("\n%-36s %16s %16s" % ("test (rtl/ only)", "lines", "branches"))
     for name in sorted(dats):
         single = measure(read_points(dats[name])[0])
@@ -441,6 +481,7 @@ def main():
         data = measure(points)
     else:
         data, covers = {}, {}
+    print("reading and merging the coverage data took %.0f s" % (time.time() - merge_start), flush=True)
     waivers = read_waivers(args.waivers)
     waived = apply_waivers(data, waivers)
     for waiver in waivers:

@@ -109,3 +109,31 @@ The cover points are covergroups in `nv_tb_cover.sv`, sampled in both engines. V
 | reset | `engine_reset` | the engine's `rst_n` falls within 32 cycles of a valid on its streams or its AXI master |
 | reset | `qp_reset` | a qp_reset of a ready QP is accepted within 32 cycles of such traffic |
 
+### Run time
+
+The builds run side by side. The unit runs start first, and the top-level runs follow with the highest cycle limit first, so that no long run is left alone at the end. `COVERAGE_RUN_JOBS` caps the simulations at once (one a core when it is unset), and each run's wall and processor time are printed. `--shortest-first` of `scripts/coverage.py` turns the top-level order round, which gives partial figures early on a busy machine.
+
+The two-engine model at 256 QPs is slow in Verilator. A top-level test runs at 700 to 3,600 cycles a second of processor time, and the busiest tests at about 1,000. The layout configuration holds over a thousand register-file macro models, and with `-fno-inline` they and their RAM wrappers took about a third of the profile of `one_message`. We compile the top level with its modules inlined, because with `-fno-inline` the model took 1.5 times the processor time on `one_message` (3.5 s and 4.1 s against 2.3 s and 2.4 s). The RTL compiles at -O1 and the testbench classes at -O0. At -O2 the model ran `one_message` no faster (3.3 s against 3.2 s).
+
+### Last measurement
+
+One full run finished with the arguments of `make coverage` plus `--run-jobs 2 --shortest-first`, on a machine shared with other jobs at a load average of 40 to 70 on 8 cores. Its wall times are therefore far longer than on an idle machine, and the processor times are the better guide. The builds were mostly kept from earlier runs, so the build times below come from other runs on the same machine. The target failed. Every run passed except the two known failures of `rx_rate_256` (`+RX_QPS=1`) and `rx_rate_min`, whose coverage counts, and `skipped_complete`, which stopped at its own check that the skipped RX_COMPLETE was reached and left no coverage file. That run is now listed in `coverage_known.list`.
+
+| Figure | Value |
+| --- | --- |
+| lines in `rtl/` | 99.7% (3,910 of 3,923) |
+| branches in `rtl/` | 98.8% (1,375 of 1,391), lowest `nv_host_drain.sv` at 92.9% |
+| files below 90% of lines or branches | none |
+| cover points hit | 35 of 40 |
+| wall time of the run | 46 min 8 s |
+
+| Phase | Wall time | Processor time |
+| --- | --- | --- |
+| top-level build, inlined, 4 jobs | 1,708 s | |
+| top-level build, `-fno-inline`, 6 jobs | 188 s | |
+| unit builds, 2 jobs each | 33 s to 1,159 s each (`tb_host` longest) | |
+| 25 unit runs | 634 s summed | 144 s |
+| 78 top-level runs with a coverage file | 4,622 s summed | 2,236 s |
+| merge and report | 12 s | |
+
+The cover points not hit are the two bins of `full_buffer_timer_pending`, `timeout_meets_emptying_ack`, and the two drop classes that `coverage_gaps.list` names. The first three are not listed, so the target fails on them. The longest runs were `cq_index_wrap` (462 s of processor time), `loss` (217 s), `retx_latency_5us` (146 s) and `retx_latency_1us` (131 s).

@@ -487,6 +487,12 @@ module nv_event_buffer_formal
       assert (u_dut.reuse_count != 2'd2 || !u_dut.u_lists.e1_valid);
       assert (!u_dut.u_lists.e1_valid || 32'(u_dut.u_lists.e1_idx) < NUM_QP);
 
+      // emptiness on the enqueue side's counts matches the dequeue's last
+      if (u_dut.u_lists.e1_valid && u_dut.u_lists.enq_meets_deq) begin
+        assert (u_dut.u_lists.list_empty == u_dut.u_lists.d1_last);
+      end
+      if (u_dut.merge) assert (u_dut.u_lists.e1_credited);
+
       // list tables against the model, and the read data of the stages
       if (u_dut.init_done) begin
         for (int q = 0; q < NUM_QP; q++) begin

@@ -73,6 +73,8 @@ module nv_event_buffer_lists
   enq_word_t enq_wdata;
   count_t    enq_count_wdata;
   count_t    unc_count_wdata;
+  count_t    unc_count_plain;
+  count_t    unc_count_merged;  // a merge is always a credited RX_DATA
   logic      first_we;
   logic      next_we;
   entry_t    next_waddr;
@@ -167,6 +169,8 @@ module nv_event_buffer_lists
   enq_word_t enq_state;
   count_t    enq_deq_count;
   logic      enq_meets_deq;
+  logic      count_equal;
+  logic      count_one_ahead;
   logic      list_empty;
 
   always_comb begin
@@ -180,8 +184,12 @@ module nv_event_buffer_lists
 
   // A dequeue of the same QP in this cycle is ordered first: the list is
   // empty for the enqueue exactly when that dequeue takes the last event.
+  // Both pipelines read the same counts then, so the test is made on the
+  // enqueue side's counts, to keep the dequeue's forwarding off the merge.
   assign enq_meets_deq = d1_valid && (d1_idx == e1_idx);
-  assign list_empty = enq_meets_deq ? d1_last : (enq_state.enq_count == enq_deq_count);
+  assign count_equal = (enq_state.enq_count == enq_deq_count);
+  assign count_one_ahead = (enq_state.enq_count == enq_deq_count + 1'b1);
+  assign list_empty = enq_meets_deq ? count_one_ahead : count_equal;
 
   // ENQUEUE: MERGE
   // The tail may take a merge while it stays queued after the dequeue in D1,
@@ -203,8 +211,13 @@ module nv_event_buffer_lists
   assign enq_waddr = sweep_valid ? sweep_idx : e1_idx;
   assign enq_count_wdata = sweep_valid ? '0 : merge ? enq_state.enq_count :
       enq_state.enq_count + 1'b1;
-  assign unc_count_wdata = sweep_valid ? '0 : merge ? enq_state.unc_count - count_t'(e1_credited) :
-      enq_state.unc_count + count_t'(!e1_credited);
+  assign unc_count_plain = enq_state.unc_count + count_t'(!e1_credited);
+  assign unc_count_merged = enq_state.unc_count - 1'b1;
+
+  // The select is written as gates so that synthesis keeps both sums and
+  // does not share one adder behind the late merge.
+  assign unc_count_wdata = sweep_valid ? '0 :
+      (unc_count_merged & {COUNT_W{merge}}) | (unc_count_plain & {COUNT_W{!merge}});
   assign enq_wdata = enq_word_t'{
           tail: event_waddr,
           enq_count: enq_count_wdata,
@@ -466,6 +479,10 @@ module nv_event_buffer_lists
   assert property (e1_valid |-> !listed[e1_entry]);
   a_merge_open_tail :
   assert property (merge |-> tail_open && listed[enq_state.tail] && (owner[enq_state.tail] == e1_idx));
+  a_list_empty_meets_deq :
+  assert property (e1_valid && enq_meets_deq |-> (list_empty == d1_last));
+  a_merge_credited :
+  assert property (merge |-> e1_credited);
   a_merge_not_read :
   assert property (merge && d1_valid |-> enq_state.tail != d1_entry);
   a_deq_entry_owned :

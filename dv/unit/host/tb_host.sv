@@ -944,6 +944,7 @@ module tb_host;
       gen_fence_wait = 0;
       gen_dma_err_valid <= 1'b0;
       gen_dma_err       <= '0;
+      gen_err_q.delete();
     end else begin
       flush_done_valid <= 1'b0;
       for (int q = 0; q < NQP; q++) begin
@@ -2031,10 +2032,13 @@ module tb_host;
 
   // Error pulses for a QP in reset change nothing but take the QP pipeline ahead of every other
   // request, so the drains of other QPs find it busy at each of their steps
+  // Module-level, because a forked loop that reads a task's automatic variable may see a copy
+  bit drain_busy_stop;
+
   task automatic test_drain_busy();
     int qps[8] = '{30, 31, 32, 33, 34, 35, 36, 37};
     int idle_qp = 40;
-    bit stop = 1'b0;
+    drain_busy_stop = 1'b0;
     send_done_pct = 0;
     rcq_pct = 0;
     foreach (qps[i]) begin
@@ -2044,7 +2048,7 @@ module tb_host;
     end
     foreach (qps[i]) wait_fetched(qps[i], 3, 2);
     fork
-      while (!stop) begin
+      while (!drain_busy_stop) begin
         @(posedge clk);
         if ($urandom_range(2) == 0) gen_err_q.push_back(idle_qp);
       end
@@ -2055,7 +2059,7 @@ module tb_host;
       qp_state[qps[i]] = Q_DRAINING;
     end
     foreach (qps[i]) wait_state(qps[i], Q_RESET, 0);
-    stop = 1'b1;
+    drain_busy_stop = 1'b1;
     repeat (100) @(posedge clk);
     send_done_pct = 20;
     rcq_pct = 20;

@@ -17,7 +17,7 @@ VERIBLE_FORMAT := verible-verilog-format
 all: lint test elab
 
 # CI: everything that runs on each landing
-ci: lint elab test formal mutants
+ci: lint elab test formal mutants coverage
 
 # LINT
 lint:
@@ -128,7 +128,7 @@ mutants:
 	python3 scripts/mutants.py run --table dv/mutants.tsv --tests dv/mutant_tests.list \
 	  --enabled dv/mutant_units.list --waivers dv/mutant_waivers.list --build $(BUILD)/mutants
 
-# COVERAGE (outside CI)
+# COVERAGE
 # Verilator builds the top-level testbench at the layout size, 256 QPs, and the unit testbenches
 # at their own sizes. The RTL compiles at -O1 and the testbench classes at -O0, since at -O1 the
 # classes took far longer to compile than to run, and -O2 ran no faster.

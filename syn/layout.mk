@@ -26,6 +26,13 @@ export TNS_END_PERCENT = 100
 # track is blocked there, so that its pins are entered along M4 clear of its rails.
 export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
 
+# PORT CLOCK LATENCY (ps)
+# The host interface's tree reaches its registers about 450 to 570 ps after the source at WC and
+# 250 to 340 ps at BC, far later than the smaller units' trees, and with the common 150 ps its
+# inputs needed more hold buffers than the repair may insert. Its neighbours sit on the same
+# balanced chip tree, so its ports take a latency near the middle of its own two corners.
+export PORT_CLOCK_LATENCY = $(if $(filter host_if,$(UNIT)),425,150)
+
 # Hold repair margin (ps)
 export HOLD_SLACK_MARGIN = 20
 

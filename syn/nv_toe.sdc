@@ -4,12 +4,16 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT CLOCK
 # Every port faces a register outside the block on the same clock tree, so the port delays count
-# from a virtual clock whose source latency stands for that tree. One value serves every unit and
-# both corners: 150 ps lies between the insertion delays of the smaller unit trees at the fast and
-# the slow corner, and a unit with a deeper tree pays for the difference in hold buffers on its
-# inputs. Before clock tree synthesis the real clock gets the same latency, so that the ports keep
-# their budget against ideal registers.
+# from a virtual clock whose source latency stands for that tree. The chip's tree is balanced, so
+# the neighbours see about the same insertion delay as the block's own registers, and one value
+# serves both corners by lying between the block's fast and slow corner trees. It is 150 ps
+# unless the layout configuration sets PORT_CLOCK_LATENCY for a unit with a deeper tree. Before
+# clock tree synthesis the real clock gets the same latency, so that the ports keep their budget
+# against ideal registers.
 set clk_insertion 150
+if {[info exists ::env(PORT_CLOCK_LATENCY)] && $::env(PORT_CLOCK_LATENCY) ne ""} {
+  set clk_insertion $::env(PORT_CLOCK_LATENCY)
+}
 create_clock -name clk_ports -period $clk_period
 set_clock_latency -source $clk_insertion [get_clocks clk_ports]
 set_clock_latency $clk_insertion [get_clocks clk]

@@ -170,7 +170,10 @@ packets of the same QP:
   with LENGTH_ERROR. DMA_ERROR takes precedence over LENGTH_ERROR.
 - RX_COMPLETE events are merged per QP in a 128-entry queue and take the
   cycles RX_DATA leaves free, so there can be fewer RX_COMPLETE events than
-  completions. Each carries the latest confirmed count.
+  completions. Each carries the latest confirmed count. An RX_COMPLETE
+  never leaves ahead of a queued RX_DATA of its QP, because its count and
+  rcv_nxt are newer than that event's and the ACKs built from the two would
+  go back.
 - ``rcv_init`` and ``rq_fill`` have no ready. The host interface sends at
   most one of them a cycle on average, and placement queues 4 and 8 of them.
 

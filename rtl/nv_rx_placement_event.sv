@@ -130,6 +130,51 @@ module nv_rx_placement_event
     end
   end
 
+  // QPS OF THE QUEUED RX_DATA
+  // An RX_COMPLETE never leaves ahead of a queued RX_DATA of its QP. Its
+  // count and rcv_nxt are newer than that event's, and the ACKs built from
+  // the two would go back.
+  localparam int unsigned HELD = EV_DEPTH + 1;  // RAM words and the output word
+  localparam int unsigned HELD_IW = $clog2(HELD);
+
+  logic [   HELD-1:0] held_live;
+  qpn_t [   HELD-1:0] held_qpns;
+  logic [HELD_IW-1:0] held_in;
+  logic [HELD_IW-1:0] held_out;
+  logic               cpl_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_live <= '0;
+      held_in   <= '0;
+      held_out  <= '0;
+    end else begin
+      if (data_pop) begin
+        held_live[held_out] <= 1'b0;
+        held_out <= (held_out == HELD_IW'(HELD - 1)) ? '0 : held_out + 1'b1;
+      end
+      if (data_valid) begin
+        held_live[held_in] <= 1'b1;
+        held_in <= (held_in == HELD_IW'(HELD - 1)) ? '0 : held_in + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid) begin
+      held_qpns[held_in] <= data.qpn;
+    end
+  end
+
+  always_comb begin
+    cpl_blocked = 1'b0;
+    for (int i = 0; i < HELD; i++) begin
+      if (held_live[i] && (held_qpns[i] == cpl_qpns[cpl_head])) begin
+        cpl_blocked = 1'b1;
+      end
+    end
+  end
+
   // ACK STATE COPY
   // Read for the queue head every cycle it is live; the head may leave once
   // the word read for it is back. An RX_DATA leaves its queue two cycles or
@@ -181,7 +226,8 @@ module nv_rx_placement_event
   rx_event_t              next_ev;
 
   assign out_load = !rx_ev_valid || rx_ev_ready;
-  assign pick_cpl = cpl_ready && (!data_out_valid || (cpl_wait == WAIT_W'(WAIT_LIMIT)));
+  assign pick_cpl = cpl_ready && !cpl_blocked &&
+      (!data_out_valid || (cpl_wait == WAIT_W'(WAIT_LIMIT)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +283,8 @@ module nv_rx_placement_event
   a_cpl_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_alloc |-> !cpl_live[cpl_tail] || cpl_pop && (cpl_tail == cpl_head));
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(held_live) == int'(data_count));
   a_cpl_used :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_used == CPL_CW'($countones(cpl_live)));
   a_cpl_one_match :

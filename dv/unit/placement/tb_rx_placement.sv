@@ -701,6 +701,10 @@ module tb_rx_placement;
              e.conf_hi,
              q_last_conf[q]
              ));
+      // The ACKs built from both kinds must never go back
+      if (e.session == q_session[q] && int'(d.conf_msn) < q_last_cpl_ev[q])
+        fail($sformatf("RX_DATA %0d: confirmed count %0d below the last RX_COMPLETE's %0d",
+                       e.seq, d.conf_msn, q_last_cpl_ev[q]));
       q_last_conf[q]         = int'(d.conf_msn);
       q_last_conf_session[q] = e.session;
       if (d.spare != 0) fail("RX_DATA spare bits set");

@@ -117,7 +117,7 @@ The two-engine model at 256 QPs is slow in Verilator. A top-level test runs at 7
 
 ### Last measurement
 
-The latest full run used the arguments of `make coverage` with `COVERAGE_RUN_JOBS=3`, on a machine shared with other jobs (load average 5 to 30 on 8 cores), and took 24 min 22 s of wall time. The target failed on three counts, each since dealt with: the two host unit runs stopped at the assertion that a generator pulse is taken, because a forked stimulus loop of the host testbench never stopped in Verilator and sent pulses into the sweep after a reset (mended in the testbench); `hot_receive_1k` seed 63 saw a confirmed count go back between two ACKs (listed in `coverage_known.list`, not yet diagnosed); and `pl_complete_skipped`, listed as a gap, was hit (`skipped_complete` now reaches it, so the gap and that run's listing were removed). The host files' figures below lack their unit runs.
+The latest full run used the arguments of `make coverage` with `COVERAGE_RUN_JOBS=3`, on a machine shared with other jobs (load average 5 to 30 on 8 cores), and took 24 min 22 s of wall time. The target failed on three counts, each since dealt with: the two host unit runs stopped at the assertion that a generator pulse is taken, because a forked stimulus loop of the host testbench never stopped in Verilator and sent pulses into the sweep after a reset (mended in the testbench); `hot_receive_1k` seed 63 saw a confirmed count go back between two ACKs (an RX_COMPLETE left placement ahead of an older RX_DATA of its QP, since mended in the RTL); and `pl_complete_skipped`, listed as a gap, was hit (`skipped_complete` now reaches it, so the gap and that run's listing were removed). The host files' figures below lack their unit runs.
 
 | Figure | Value |
 | --- | --- |

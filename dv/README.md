@@ -117,15 +117,16 @@ The two-engine model at 256 QPs is slow in Verilator. A top-level test runs at 7
 
 ### Last measurement
 
-The latest full run used the arguments of `make coverage` with `COVERAGE_RUN_JOBS=3`, on a machine shared with other jobs (load average 5 to 30 on 8 cores), and took 24 min 22 s of wall time. The target failed on three counts, each since dealt with: the two host unit runs stopped at the assertion that a generator pulse is taken, because a forked stimulus loop of the host testbench never stopped in Verilator and sent pulses into the sweep after a reset (mended in the testbench); `hot_receive_1k` seed 63 saw a confirmed count go back between two ACKs (an RX_COMPLETE left placement ahead of an older RX_DATA of its QP, since mended in the RTL); and `pl_complete_skipped`, listed as a gap, was hit (`skipped_complete` now reaches it, so the gap and that run's listing were removed). The host files' figures below lack their unit runs.
+In `make ci` on an otherwise idle machine (`.ci/run` on a clean clone, 41 minutes in all), coverage took about 17 minutes, with the top-level build at 149 s and the host unit build at 333 s. Every run passed except the listed known failure of `rx_rate_min`, whose coverage counts, and the target passed.
 
 | Figure | Value |
 | --- | --- |
-| lines in `rtl/` | 99.5% (3,853 of 3,872) |
-| branches in `rtl/` | 98.9% (1,388 of 1,404), lowest `nv_rx_placement_event.sv` at 95.8% |
+| lines in `rtl/` | 99.5% (3,874 of 3,892) |
+| branches in `rtl/` | 99.1% (1,403 of 1,416), lowest `nv_axi_mux.sv` at 96.1% |
 | files below 90% of lines or branches | none |
 | cover points hit | 36 of 40, the other 4 listed in `coverage_gaps.list` |
-| wall time of the run | 24 min 22 s |
+
+Before that, a run at three runs at once on a shared machine failed on three counts, each since dealt with: the two host unit runs stopped at the assertion that a generator pulse is taken, because a forked stimulus loop of the host testbench never stopped in Verilator and sent pulses into the sweep after a reset (mended in the testbench); `hot_receive_1k` seed 63 saw a confirmed count go back between two ACKs (an RX_COMPLETE left placement ahead of an older RX_DATA of its QP, since mended in the RTL); and `pl_complete_skipped`, listed as a gap, was hit, so the gap was removed.
 
 An earlier run at two runs at once and a load of 40 to 70 took 46 min 8 s, with these phases:
 

@@ -65,34 +65,52 @@ module nv_rx_placement_event
 
   // RX_COMPLETE QUEUE
   // One entry a QP: a later completion of a queued QP raises its count in
-  // place, since the event that leaves carries the newest count anyway.
-  logic [CPL_SLOTS-1:0] cpl_live;
-  qpn_t [CPL_SLOTS-1:0] cpl_qpns;
-  msn_t [CPL_SLOTS-1:0] cpl_confs;
-  logic [  SLOT_IW-1:0] cpl_head;
-  logic [  SLOT_IW-1:0] cpl_tail;
-  logic [CPL_SLOTS-1:0] cpl_match;
+  // place, since the event that leaves carries the newest count anyway. The
+  // entries wait in a ring, and the ring head moves into a candidate
+  // register that is checked before it may leave. A candidate held by an
+  // RX_DATA of its QP goes back to the ring tail, so that it never holds the
+  // completions of other QPs behind it.
+  logic [CPL_SLOTS-1:0] ring_live;
+  qpn_t [CPL_SLOTS-1:0] ring_qpns;
+  msn_t [CPL_SLOTS-1:0] ring_confs;
+  logic [  SLOT_IW-1:0] ring_head;
+  logic [  SLOT_IW-1:0] ring_tail;
+  logic [  SLOT_IW-1:0] rotate_slot;
+  logic [CPL_SLOTS-1:0] ring_match;
+  logic                 ring_busy;
+  logic                 head_match;
+  logic                 cand_valid;
+  qpn_t                 cand_qpn;
+  msn_t                 cand_conf;
+  logic                 cand_match;
+  logic                 cand_take;
+  logic                 cand_rotate;
   logic                 cpl_merge;
   logic                 cpl_alloc;
   logic                 cpl_pop;
 
-  // An entry leaving in this cycle has read its count already.
+  // A candidate leaving in this cycle has read its count already.
   always_comb begin
     for (int i = 0; i < CPL_SLOTS; i++) begin
-      cpl_match[i] = cpl_live[i] && (cpl_qpns[i] == cpl_qpn)
-                  && !(cpl_pop && (SLOT_IW'(i) == cpl_head));
+      ring_match[i] = ring_live[i] && (ring_qpns[i] == cpl_qpn);
     end
   end
 
-  assign cpl_merge = cpl_valid && (|cpl_match);
-  assign cpl_alloc = cpl_valid && !(|cpl_match);
+  assign cand_match  = cand_valid && (cand_qpn == cpl_qpn) && !cpl_pop;
+  assign cpl_merge   = cpl_valid && ((|ring_match) || cand_match);
+  assign cpl_alloc   = cpl_valid && !(|ring_match) && !cand_match;
 
-  // An entry behind the head cannot leave in the next cycle, since the head
-  // is read one cycle before it leaves.
+  assign ring_busy   = ring_live[ring_head];
+  assign head_match  = ring_match[ring_head];
+  assign cand_take   = ring_busy && (!cand_valid || cpl_pop || cand_rotate);
+  assign rotate_slot = ring_tail + SLOT_IW'(cpl_alloc);
+
+  // A ring entry cannot leave in the next cycle, since a candidate is
+  // checked for a cycle before it leaves.
   always_comb begin
     probe_hit = 1'b0;
     for (int i = 0; i < CPL_SLOTS; i++) begin
-      if (cpl_live[i] && (cpl_qpns[i] == probe_qpn) && (SLOT_IW'(i) != cpl_head)) begin
+      if (ring_live[i] && (ring_qpns[i] == probe_qpn)) begin
         probe_hit = 1'b1;
       end
     end
@@ -100,33 +118,55 @@ module nv_rx_placement_event
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_live <= '0;
-      cpl_head <= '0;
-      cpl_tail <= '0;
-      cpl_used <= '0;
+      ring_live  <= '0;
+      ring_head  <= '0;
+      ring_tail  <= '0;
+      cand_valid <= 1'b0;
+      cpl_used   <= '0;
     end else begin
       cpl_used <= cpl_used + CPL_CW'(cpl_alloc) - CPL_CW'(cpl_pop);
-      if (cpl_pop) begin
-        cpl_live[cpl_head] <= 1'b0;
-        cpl_head           <= cpl_head + 1'b1;
+      if (cand_take) begin
+        ring_live[ring_head] <= 1'b0;
+        ring_head            <= ring_head + 1'b1;
       end
       if (cpl_alloc) begin
-        cpl_live[cpl_tail] <= 1'b1;
-        cpl_tail           <= cpl_tail + 1'b1;
+        ring_live[ring_tail] <= 1'b1;
+      end
+      if (cand_rotate) begin
+        ring_live[rotate_slot] <= 1'b1;
+      end
+      ring_tail <= ring_tail + SLOT_IW'(cpl_alloc) + SLOT_IW'(cand_rotate);
+      if (cand_take) begin
+        cand_valid <= 1'b1;
+      end else if (cpl_pop || cand_rotate) begin
+        cand_valid <= 1'b0;
       end
     end
   end
 
+  // The match is one-hot and writes its entry without an index.
   always_ff @(posedge clk) begin
-    if (cpl_alloc) begin
-      cpl_qpns[cpl_tail]  <= cpl_qpn;
-      cpl_confs[cpl_tail] <= cpl_conf;
-    end
-    // The match is one-hot and writes its entry without an index.
     for (int i = 0; i < CPL_SLOTS; i++) begin
-      if (cpl_merge && cpl_match[i]) begin
-        cpl_confs[i] <= cpl_conf;
+      if (cpl_merge && ring_match[i]) begin
+        ring_confs[i] <= cpl_conf;
       end
+    end
+    if (cpl_alloc) begin
+      ring_qpns[ring_tail]  <= cpl_qpn;
+      ring_confs[ring_tail] <= cpl_conf;
+    end
+    if (cand_rotate) begin
+      ring_qpns[rotate_slot]  <= cand_qpn;
+      ring_confs[rotate_slot] <= cand_match ? cpl_conf : cand_conf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_take) begin
+      cand_qpn  <= ring_qpns[ring_head];
+      cand_conf <= (cpl_valid && head_match) ? cpl_conf : ring_confs[ring_head];
+    end else if (cpl_valid && cand_match) begin
+      cand_conf <= cpl_conf;
     end
   end
 
@@ -141,7 +181,8 @@ module nv_rx_placement_event
   qpn_t [   HELD-1:0] held_qpns;
   logic [HELD_IW-1:0] held_in;
   logic [HELD_IW-1:0] held_out;
-  logic               cpl_blocked;
+  logic               held_hit;
+  logic               cand_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,24 +207,33 @@ module nv_rx_placement_event
     end
   end
 
+  // The compare of the candidate against the 17 queued QPNs is registered and
+  // used in the next cycle. It includes the RX_DATA entering now, so it
+  // covers every RX_DATA queued when the candidate leaves. An RX_DATA entering
+  // in that later cycle read its count and wrote its state after the
+  // candidate did, so it goes back on neither.
   always_comb begin
-    cpl_blocked = 1'b0;
+    held_hit = data_valid && (data.qpn == cand_qpn);
     for (int i = 0; i < HELD; i++) begin
-      if (held_live[i] && (held_qpns[i] == cpl_qpns[cpl_head])) begin
-        cpl_blocked = 1'b1;
+      if (held_live[i] && (held_qpns[i] == cand_qpn)) begin
+        held_hit = 1'b1;
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    cand_held <= held_hit;
+  end
+
   // ACK STATE COPY
-  // Read for the queue head every cycle it is live; the head may leave once
-  // the word read for it is back. An RX_DATA leaves its queue two cycles or
+  // Read for the candidate every cycle; it may leave once both the word and
+  // the compare above are for it. An RX_DATA leaves its queue two cycles or
   // more after its state was written here, so the word read is never older
   // than an RX_DATA already sent for the QP.
-  pl_ack_t               head_ack;
-  logic                  read_live;
-  logic    [SLOT_IW-1:0] read_index;
-  logic                  cpl_ready;
+  pl_ack_t head_ack;
+  logic    cand_checked;
+  logic    cand_ready;
+  logic    cand_open;
 
   nv_ram_1r1w #(
       .DEPTH(CFG.num_qp),
@@ -193,26 +243,23 @@ module nv_rx_placement_event
       .we   (ack_we),
       .waddr(ack_qpn[QA-1:0]),
       .wdata(ack),
-      .re   (cpl_live[cpl_head]),
-      .raddr(cpl_qpns[cpl_head][QA-1:0]),
+      .re   (cand_valid),
+      .raddr(cand_qpn[QA-1:0]),
       .rdata(head_ack)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_live <= 1'b0;
+      cand_checked <= 1'b0;
     end else begin
-      read_live <= cpl_live[cpl_head] && !cpl_pop;
+      cand_checked <= cand_valid && !cpl_pop && !cand_rotate;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cpl_live[cpl_head]) begin
-      read_index <= cpl_head;
-    end
-  end
-
-  assign cpl_ready = read_live && cpl_live[cpl_head] && (read_index == cpl_head);
+  assign cand_ready  = cand_valid && cand_checked;
+  assign cand_open   = cand_ready && !cand_held;
+  // With the ring empty a held candidate stays and is checked again.
+  assign cand_rotate = cand_ready && cand_held && ring_busy;
 
   // OUTPUT REGISTER
   // RX_DATA goes first. RX_COMPLETE takes the gaps, or the next slot once it
@@ -226,13 +273,12 @@ module nv_rx_placement_event
   rx_event_t              next_ev;
 
   assign out_load = !rx_ev_valid || rx_ev_ready;
-  assign pick_cpl = cpl_ready && !cpl_blocked &&
-      (!data_out_valid || (cpl_wait == WAIT_W'(WAIT_LIMIT)));
+  assign pick_cpl = cand_open && (!data_out_valid || (cpl_wait == WAIT_W'(WAIT_LIMIT)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_wait <= '0;
-    end else if (!cpl_ready || cpl_pop) begin
+    end else if (!cand_open || cpl_pop) begin
       cpl_wait <= '0;
     end else if (cpl_wait != WAIT_W'(WAIT_LIMIT)) begin
       cpl_wait <= cpl_wait + 1'b1;
@@ -245,8 +291,8 @@ module nv_rx_placement_event
     next_ev = '0;
     if (pick_cpl) begin
       next_ev.ev.kind                      = EV_RX_COMPLETE;
-      next_ev.ev.qpn                       = cpl_qpns[cpl_head];
-      next_ev.ev.body.rx_complete.conf_msn = cpl_confs[cpl_head];
+      next_ev.ev.qpn                       = cand_qpn;
+      next_ev.ev.body.rx_complete.conf_msn = cand_conf;
       next_ev.ev.body.rx_complete.rcv_nxt  = head_ack.rcv_nxt;
       next_ev.ev.body.rx_complete.sack     = head_ack.sack;
       next_ev.credited                     = 1'b0;
@@ -278,17 +324,35 @@ module nv_rx_placement_event
   end
 
 `ifndef SYNTHESIS
+  // RX_DATA of the candidate's QP queued now
+  logic cand_queued;
+
+  always_comb begin
+    cand_queued = 1'b0;
+    for (int i = 0; i < HELD; i++) begin
+      if (held_live[i] && (held_qpns[i] == cand_qpn)) cand_queued = 1'b1;
+    end
+  end
+
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> data_in_ready);
   a_cpl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_alloc |-> !ring_live[ring_tail]);
+  a_rotate_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_alloc |-> !cpl_live[cpl_tail] || cpl_pop && (cpl_tail == cpl_head));
+    cand_rotate |-> !ring_live[rotate_slot] && (rotate_slot != ring_head));
   a_held_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(held_live) == int'(data_count));
   a_cpl_used :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_used == CPL_CW'($countones(cpl_live)));
+  assert property (@(posedge clk) disable iff (!rst_n) int'(cpl_used) == $countones(
+      ring_live
+  ) + int'(cand_valid) && int'(cpl_used) <= CPL_SLOTS);
   a_cpl_one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cpl_match));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ring_match, cand_valid && (cand_qpn == cpl_qpn)}
+  ));
+  a_cpl_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_pop |-> !cand_queued);
   a_rx_ev_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     rx_ev_valid && !rx_ev_ready |=> rx_ev_valid && $stable(

@@ -75,7 +75,7 @@ module nv_rx_placement_event
   msn_t [CPL_SLOTS-1:0] ring_confs;
   logic [  SLOT_IW-1:0] ring_head;
   logic [  SLOT_IW-1:0] ring_tail;
-  logic [  SLOT_IW-1:0] rotate_slot;
+  logic [  SLOT_IW-1:0] alloc_slot;
   logic [CPL_SLOTS-1:0] ring_match;
   logic                 ring_busy;
   logic                 head_match;
@@ -89,21 +89,26 @@ module nv_rx_placement_event
   logic                 cpl_alloc;
   logic                 cpl_pop;
 
-  // A candidate leaving in this cycle has read its count already.
+  // The match against every ring entry is not registered, since a merge must
+  // see the entries of this cycle. The completion's QPN comes straight from a
+  // register of tracking.
   always_comb begin
     for (int i = 0; i < CPL_SLOTS; i++) begin
       ring_match[i] = ring_live[i] && (ring_qpns[i] == cpl_qpn);
     end
   end
 
-  assign cand_match  = cand_valid && (cand_qpn == cpl_qpn) && !cpl_pop;
-  assign cpl_merge   = cpl_valid && ((|ring_match) || cand_match);
-  assign cpl_alloc   = cpl_valid && !(|ring_match) && !cand_match;
+  // A candidate leaving in this cycle has read its count already.
+  assign cand_match = cand_valid && (cand_qpn == cpl_qpn) && !cpl_pop;
+  assign cpl_merge  = cpl_valid && ((|ring_match) || cand_match);
+  assign cpl_alloc  = cpl_valid && !(|ring_match) && !cand_match;
 
-  assign ring_busy   = ring_live[ring_head];
-  assign head_match  = ring_match[ring_head];
-  assign cand_take   = ring_busy && (!cand_valid || cpl_pop || cand_rotate);
-  assign rotate_slot = ring_tail + SLOT_IW'(cpl_alloc);
+  assign ring_busy  = ring_live[ring_head];
+  assign head_match = ring_match[ring_head];
+  assign cand_take  = ring_busy && (!cand_valid || cpl_pop || cand_rotate);
+  // The rotation takes the tail and a new entry the slot after it, which
+  // keeps the tail adder off the path of the match.
+  assign alloc_slot = ring_tail + SLOT_IW'(cand_rotate);
 
   // A ring entry cannot leave in the next cycle, since a candidate is
   // checked for a cycle before it leaves.
@@ -129,11 +134,11 @@ module nv_rx_placement_event
         ring_live[ring_head] <= 1'b0;
         ring_head            <= ring_head + 1'b1;
       end
-      if (cpl_alloc) begin
+      if (cand_rotate) begin
         ring_live[ring_tail] <= 1'b1;
       end
-      if (cand_rotate) begin
-        ring_live[rotate_slot] <= 1'b1;
+      if (cpl_alloc) begin
+        ring_live[alloc_slot] <= 1'b1;
       end
       ring_tail <= ring_tail + SLOT_IW'(cpl_alloc) + SLOT_IW'(cand_rotate);
       if (cand_take) begin
@@ -151,13 +156,13 @@ module nv_rx_placement_event
         ring_confs[i] <= cpl_conf;
       end
     end
-    if (cpl_alloc) begin
-      ring_qpns[ring_tail]  <= cpl_qpn;
-      ring_confs[ring_tail] <= cpl_conf;
-    end
     if (cand_rotate) begin
-      ring_qpns[rotate_slot]  <= cand_qpn;
-      ring_confs[rotate_slot] <= cand_match ? cpl_conf : cand_conf;
+      ring_qpns[ring_tail]  <= cand_qpn;
+      ring_confs[ring_tail] <= cand_match ? cpl_conf : cand_conf;
+    end
+    if (cpl_alloc) begin
+      ring_qpns[alloc_slot]  <= cpl_qpn;
+      ring_confs[alloc_slot] <= cpl_conf;
     end
   end
 
@@ -337,10 +342,9 @@ module nv_rx_placement_event
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> data_in_ready);
   a_cpl_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_alloc |-> !ring_live[ring_tail]);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_alloc |-> !ring_live[alloc_slot]);
   a_rotate_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cand_rotate |-> !ring_live[rotate_slot] && (rotate_slot != ring_head));
+  assert property (@(posedge clk) disable iff (!rst_n) cand_rotate |-> !ring_live[ring_tail]);
   a_held_count :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(held_live) == int'(data_count));
   a_cpl_used :

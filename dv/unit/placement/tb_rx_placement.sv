@@ -3,7 +3,7 @@ module tb_rx_placement;
   import nv_pkg::*;
 
   localparam nv_cfg_t CFG = '{
-      num_qp: 16,
+      num_qp: 32,
       num_cq: 16,
       ev_entries: 1024,
       ev_reserved: 64,
@@ -17,12 +17,27 @@ module tb_rx_placement;
 
   localparam int NQ = CFG.num_qp;
   localparam int RAND_QPS = 4;  // QPs of the random phase
+  localparam int TINY_QPS = 16;  // QPs of the line-rate phase of short messages
   localparam int WATCHDOG = 400000;  // cycles of the whole run
   localparam int STALL_LIMIT = 20000;  // cycles without any handshake
   localparam int FENCE_SLACK = 64;  // cycles from the last old item to fence_done
   localparam int PSN_MASK = 32'h00FF_FFFF;
   localparam int BEAT = 128;
   localparam real WIRE_BYTES_PER_CYCLE = 200.0e9 / 8.0 / 320.0e6;
+
+  // Hot-QP phase: one QP whose RX_DATA stay queued, beside QPs of
+  // single-packet messages that each wait for their RX_COMPLETE
+  localparam int HOT_QP = 16;
+  localparam int HOT_OTHERS = 16;  // QPs 0 to 15
+  localparam int HOT_MESSAGES = 8;  // 64 KB messages at MTU 256
+  localparam int EV_READY_PCT = 15;  // event port in the hot phase
+  localparam int EV_GAP_MAX = 5;  // cycles in a row the event port refuses, at most
+  localparam int CPL_WAIT_LIMIT = 32;  // RX_COMPLETE waits no longer behind RX_DATA
+  // Wait of an RX_COMPLETE whose QP has no RX_DATA queued: each completion
+  // queued ahead of it, and its own, take a check cycle, a state read, the
+  // wait behind RX_DATA and the longest refusal of the event port, and the
+  // event then waits at most one refusal more on the port.
+  localparam int HOT_BOUND = (HOT_OTHERS + 1) * (CPL_WAIT_LIMIT + 3 + EV_GAP_MAX) + EV_GAP_MAX + 2;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -132,6 +147,9 @@ module tb_rx_placement;
   int cycle = 0;
   int last_progress = 0;
   bit line_mode = 0;  // all readies high, arrivals at line rate
+  bit hot_mode = 0;  // event port throttled, frames made as they are taken
+  bit hot_on = 0;  // hot-phase frames are made
+  int ev_refused = 0;  // cycles the event port has refused in a row
   int p_aw_ready = 70;
   int p_w_ready = 80;
   int p_ev_ready = 75;
@@ -189,6 +207,9 @@ module tb_rx_placement;
   int q_last_conf[NQ];  // count of the last RX_DATA
   int q_last_conf_session[NQ];
   int q_post_hold[NQ];  // no buffers posted before this cycle
+  int q_data_out[NQ];  // cycle of the last RX_DATA taken on the event port
+  int q_cpl_since[NQ];  // cycle of the oldest completion not yet sent as RX_COMPLETE, -1 for none
+  int q_hot_next[NQ];  // hot phase: cycle of the next message, -1 while one is on its way
   msg_t q_msgs[NQ][$];
   hist_t q_hist[NQ][$];
   bit slot_valid[NQ][16];
@@ -707,6 +728,7 @@ module tb_rx_placement;
                        e.seq, d.conf_msn, q_last_cpl_ev[q]));
       q_last_conf[q]         = int'(d.conf_msn);
       q_last_conf_session[q] = e.session;
+      q_data_out[q]          = cycle;
       if (d.spare != 0) fail("RX_DATA spare bits set");
       if (d.psn_low !== 9'(e.psn)) fail($sformatf("RX_DATA %0d: PSN bits 0x%0h, expected 0x%0h", e.seq, d.psn_low, 9'(e.psn)));
       while (q_hist[q].size() > 1 && q_hist[q][0].seq < e.seq) void'(q_hist[q].pop_front());
@@ -743,6 +765,16 @@ module tb_rx_placement;
              c.rcv_nxt,
              c.sack
              ));
+      // Order rule: every RX_DATA of the QP made before the state it carries
+      // has left, so the state is that of the QP's last RX_DATA out.
+      else if (q_hist[q][0].rcv_nxt != int'(c.rcv_nxt) || q_hist[q][0].sack != c.sack)
+        fail($sformatf(
+             "RX_COMPLETE QP %0d rcv_nxt 0x%0h left ahead of an RX_DATA of its QP (last out 0x%0h)",
+             q,
+             c.rcv_nxt,
+             q_hist[q][0].rcv_nxt
+             ));
+      hot_complete(q);
       if (c.spare != 0) fail("RX_COMPLETE spare bits set");
     end else begin
       fail($sformatf("event kind %0d", rx_ev.ev.kind));
@@ -1047,6 +1079,10 @@ module tb_rx_placement;
       if (aw_valid && $isunknown(aw)) fail("unknown value in a write address");
       if (w_valid && $isunknown(w.strb)) fail("unknown write strobe");
       if (line_mode) measure_backlog();
+      // The completion's entry into the event output is read from the design,
+      // only to start the wait measured in the hot phase.
+      if (dut.u_event.cpl_valid && q_cpl_since[int'(dut.u_event.cpl_qpn)] < 0)
+        q_cpl_since[int'(dut.u_event.cpl_qpn)] = cycle;
 
       // Next cycle
       rcv_init_valid <= 1'b0;
@@ -1065,11 +1101,17 @@ module tb_rx_placement;
         if (!line_mode && gen_on && (fence_wait ? rnd(0, 9999) < 2 : rnd(0, 999) < 2))
           fence_req <= 1'b1;
         if (gen_on && !line_mode && pkt_q.size() < 3) generate_frame();
+        if (hot_on && pkt_q.size() < 2) hot_generate();
       end
       drive_pkt();
       drive_beat();
       slave_drive();
-      rx_ev_ready   <= line_mode || chance(p_ev_ready);
+      if (hot_mode) begin
+        ev_refused    = (chance(EV_READY_PCT) || ev_refused == EV_GAP_MAX) ? 0 : ev_refused + 1;
+        rx_ev_ready <= (ev_refused == 0);
+      end else begin
+        rx_ev_ready <= line_mode || chance(p_ev_ready);
+      end
       rcq_req_ready <= line_mode || chance(p_rcq_ready);
 
       if (cycle > WATCHDOG) $fatal(1, "tb_rx_placement: watchdog at cycle %0d", cycle);
@@ -1186,8 +1228,119 @@ module tb_rx_placement;
            ));
   endtask
 
+  // HOT-QP PHASE
+  // The hot QP's 64 KB messages come as fast as placement takes them, while
+  // the event port takes about one event in five cycles, so its RX_DATA stay
+  // queued. Each other QP sends a one-packet message, waits for its
+  // RX_COMPLETE, and sends the next after a pause. The wait of each such
+  // RX_COMPLETE counts from the later of its completion entering the event
+  // output and the last RX_DATA of its QP leaving.
+  int hot_frames = 0;
+  int hot_other_next = 0;
+  int hot_wait_max = 0;
+  int hot_wait_sum = 0;
+  int hot_waits = 0;
+  int hot_passes = 0;  // other QPs' RX_COMPLETEs sent while the hot QP's was held
+  int hot_held_since = -1;
+  int hot_held_max = 0;
+
+  function automatic void hot_generate();
+    for (int i = 0; i < HOT_OTHERS; i++) begin
+      int q = (hot_other_next + i) % HOT_OTHERS;
+      if (q_hot_next[q] >= 0 && cycle >= q_hot_next[q] && q_snd_nxt[q] != plan_end(q)) begin
+        hot_other_next = (q + 1) % HOT_OTHERS;
+        q_hot_next[q]  = -1;
+        if (wire_time < real'(cycle)) wire_time = real'(cycle);
+        make_frame(q, q_snd_nxt[q]);
+        q_snd_nxt[q] = psn_add(q_snd_nxt[q], 1);
+        return;
+      end
+    end
+    if (hot_frames < HOT_MESSAGES * 256) begin
+      if (wire_time < real'(cycle)) wire_time = real'(cycle);
+      make_frame(HOT_QP, q_snd_nxt[HOT_QP]);
+      q_snd_nxt[HOT_QP] = psn_add(q_snd_nxt[HOT_QP], 1);
+      hot_frames++;
+    end
+  endfunction
+
+  // Called for every RX_COMPLETE taken on the event port
+  function automatic void hot_complete(int q);
+    if (hot_mode && q != HOT_QP && q_cpl_since[q] >= 0) begin
+      int ready = (q_data_out[q] > q_cpl_since[q]) ? q_data_out[q] : q_cpl_since[q];
+      int wait_cycles = cycle - ready;
+      hot_waits++;
+      hot_wait_sum += wait_cycles;
+      if (wait_cycles > hot_wait_max) hot_wait_max = wait_cycles;
+      if (wait_cycles > HOT_BOUND)
+        fail($sformatf(
+             "hot phase: RX_COMPLETE of QP %0d waited %0d cycles, bound %0d",
+             q,
+             wait_cycles,
+             HOT_BOUND
+             ));
+      if (hot_held_since >= 0) hot_passes++;
+      if (q_last_cpl_ev[q] == q_cpl_msn[q]) q_hot_next[q] = cycle + rnd(0, 100);
+    end
+    q_cpl_since[q] = -1;
+  endfunction
+
+  // The hot QP's completion is held while one of its RX_DATA is queued.
+  always @(posedge clk) begin
+    if (rst_n && hot_mode) begin
+      if (q_cpl_since[HOT_QP] >= 0 && exp_data_of(HOT_QP)) begin
+        if (hot_held_since < 0) hot_held_since = cycle;
+        if (cycle - hot_held_since > hot_held_max) hot_held_max = cycle - hot_held_since;
+      end else begin
+        hot_held_since = -1;
+      end
+    end
+  end
+
+  function automatic bit exp_data_of(int q);
+    foreach (exp_data[i]) if (exp_data[i].qpn == q) return 1;
+    return 0;
+  endfunction
+
+  task automatic hot_phase_run();
+    int target = opens_done + HOT_OTHERS + 1;
+    line_mode = 1;
+    b_lat_lo  = 64;
+    b_lat_hi  = 64;
+    open_reqs.push_back('{q: HOT_QP, mtu_log: 8, kind: PLAN_LARGE, messages: HOT_MESSAGES});
+    for (int q = 0; q < HOT_OTHERS; q++) begin
+      open_reqs.push_back('{q: q, mtu_log: 8, kind: PLAN_TINY, messages: 400});
+    end
+    while (opens_done < target) @(posedge clk);
+    repeat (200) @(posedge clk);
+    for (int q = 0; q <= HOT_QP; q++) begin
+      q_hot_next[q]  = cycle + rnd(0, 100);
+      q_cpl_since[q] = -1;
+    end
+    hot_frames = 0;
+    wire_time  = real'(cycle + 2);
+    hot_mode   = 1;
+    hot_on     = 1;
+    while (hot_frames < HOT_MESSAGES * 256) @(posedge clk);
+    // The other QPs stop with the hot traffic.
+    hot_on = 0;
+    while (!drained()) @(posedge clk);
+    hot_mode = 0;
+    if (q_cpl_msn[HOT_QP] != HOT_MESSAGES)
+      fail($sformatf("hot phase: hot QP completed %0d of %0d", q_cpl_msn[HOT_QP], HOT_MESSAGES));
+    $display("tb_rx_placement: hot phase: %0d RX_COMPLETEs of other QPs, wait mean %0d, max %0d cycles (bound %0d)",
+             hot_waits, hot_waits ? hot_wait_sum / hot_waits : 0, hot_wait_max, HOT_BOUND);
+    $display("tb_rx_placement: hot phase: %0d sent while the hot QP's was held, held up to %0d cycles",
+             hot_passes, hot_held_max);
+    if (hot_waits < 4 * HOT_OTHERS)
+      fail($sformatf("hot phase: only %0d RX_COMPLETEs of other QPs", hot_waits));
+    if (hot_passes < 2 * HOT_OTHERS || hot_held_max < 1000)
+      fail("hot phase: the hot QP's RX_COMPLETE was not held for long behind its RX_DATA");
+  endtask
+
   bit run_random = 1;
   bit run_line = 1;
+  bit run_hot = 1;
 
   initial begin
     pkt_valid      = 1'b0;
@@ -1217,10 +1370,14 @@ module tb_rx_placement;
       q_ack_cap[q]           = -1;
       q_cpl_msn[q]           = 0;
       q_next_post[q]         = 0;
+      q_data_out[q]          = 0;
+      q_cpl_since[q]         = -1;
+      q_hot_next[q]          = 0;
     end
     $display("tb_rx_placement: running");
     if ($test$plusargs("LINE_ONLY")) run_random = 0;
-    if ($test$plusargs("RANDOM_ONLY")) run_line = 0;
+    if ($test$plusargs("RANDOM_ONLY")) {run_line, run_hot} = 2'b00;
+    if ($test$plusargs("HOT_ONLY")) {run_random, run_line} = 2'b00;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -1260,8 +1417,10 @@ module tb_rx_placement;
         line_phase_run(4, 1, mtu_log, 2, PLAN_LARGE);
         q_state[4] = QS_IDLE;
       end
-      line_phase_run(0, NQ, 8, 40, PLAN_TINY);
+      line_phase_run(0, TINY_QPS, 8, 40, PLAN_TINY);
     end
+
+    if (run_hot) hot_phase_run();
 
     // FINAL CHECKS
     repeat (20) @(posedge clk);

@@ -169,13 +169,29 @@ packets of the same QP:
   moves over it), so the message reaches its completion point and completes
   with LENGTH_ERROR. DMA_ERROR takes precedence over LENGTH_ERROR.
 - RX_COMPLETE events are merged per QP in a 128-entry queue and take the
-  cycles RX_DATA leaves free, so there can be fewer RX_COMPLETE events than
-  completions. Each carries the latest confirmed count. An RX_COMPLETE
-  never leaves ahead of a queued RX_DATA of its QP, because its count and
-  rcv_nxt are newer than that event's and the ACKs built from the two would
-  go back.
+  cycles RX_DATA leaves free, or the next cycle once one has waited 32
+  cycles, so there can be fewer RX_COMPLETE events than completions. Each
+  carries the latest confirmed count.
 - ``rcv_init`` and ``rq_fill`` have no ready. The host interface sends at
   most one of them a cycle on average, and placement queues 4 and 8 of them.
+
+An RX_COMPLETE never leaves ahead of an RX_DATA of its QP that is still
+queued in placement's event output, because its count and rcv_nxt are newer
+than that event's and the ACKs built from the two would go back. Receive
+completions of different QPs never wait on each other. The head of the
+RX_COMPLETE queue is checked against the queued RX_DATA for a cycle before
+it may leave, and a head that is held goes back to the end of the queue, so
+a QP that keeps receiving holds only its own RX_COMPLETE.
+
+Let the completion of a QP have reached the event output and the last
+RX_DATA of that QP have been taken by the event buffer. Its RX_COMPLETE is
+then taken by the event buffer within (n + 1) × (35 + g) + g + 2 cycles,
+where n is the number of other QPs' RX_COMPLETEs queued ahead of it (at most
+127) and g is the longest run of cycles in which the event buffer refuses
+placement's events. Each RX_COMPLETE ahead takes at most 35 + g cycles (the
+check, the wait behind RX_DATA and one refusal), and a held one two cycles.
+The placement unit test holds a QP's RX_DATA queued beside 16 other QPs with
+g = 5, and checks this bound of 687 cycles.
 
 Writes use AXI ID 0, so their responses return in order. Placement keeps an
 in-order tracking FIFO of its write bursts. When rcv_nxt passes the last PSN
@@ -193,6 +209,12 @@ drains with DMA_ERROR. Markers are made in message order per
 QP, so completions are in RQ order. A write with an error response gives a
 DMA_ERROR completion request for its message, which starts the QP's drain in
 the host interface, and no later completion of that QP is OK.
+
+While the completion ring has room, the event buffer is not full and host
+memory answers every write within 24 cycles, a receive completion of a QP
+that is not itself receiving further frames is written to host memory
+within 2,000 cycles of the last beat of its message's last frame being
+accepted on the receive stream, whatever another QP receives meanwhile.
 
 ``fence_req`` is a pulse. From the next cycle ``fence_done`` is low until
 every write burst and marker issued before the pulse has left the tracking

@@ -29,8 +29,10 @@ module tb_rx_placement;
   // single-packet messages that each wait for their RX_COMPLETE
   localparam int HOT_QP = 16;
   localparam int HOT_OTHERS = 16;  // QPs 0 to 15
-  localparam int HOT_MESSAGES = 8;  // 64 KB messages at MTU 256
-  localparam int EV_READY_PCT = 15;  // event port in the hot phase
+  localparam int HOT_MESSAGES = 8;  // 64 KB messages at MTU 256, beside the other QPs
+  localparam int ALONE_MESSAGES = 6;  // then alone, with a pause inside each
+  localparam int HOT_PAUSE = 200;  // cycles
+  localparam int EV_READY_PCT = 10;  // event port in the hot phase
   localparam int EV_GAP_MAX = 5;  // cycles in a row the event port refuses, at most
   localparam int CPL_WAIT_LIMIT = 32;  // RX_COMPLETE waits no longer behind RX_DATA
   // Wait of an RX_COMPLETE whose QP has no RX_DATA queued: each completion
@@ -1234,8 +1236,16 @@ module tb_rx_placement;
   // queued. Each other QP sends a one-packet message, waits for its
   // RX_COMPLETE, and sends the next after a pause. The wait of each such
   // RX_COMPLETE counts from the later of its completion entering the event
-  // output and the last RX_DATA of its QP leaving.
+  // output and the last RX_DATA of its QP leaving. The hot QP then goes on
+  // alone and pauses halfway through each message, which leaves its RX_DATA
+  // queued with none entering behind them while its last completion waits.
+  // Only the order rule then keeps that RX_COMPLETE back.
   int hot_frames = 0;
+  int hot_resume = 0;  // cycle the hot QP sends again after a pause
+  int hot_limit = 0;  // hot frames to send
+  bit hot_alone = 0;
+  int pauses_tested = 0;  // pauses with the hot QP's RX_COMPLETE and RX_DATA both waiting
+  int pause_seen = -1;
   int hot_other_next = 0;
   int hot_wait_max = 0;
   int hot_wait_sum = 0;
@@ -1245,7 +1255,7 @@ module tb_rx_placement;
   int hot_held_max = 0;
 
   function automatic void hot_generate();
-    for (int i = 0; i < HOT_OTHERS; i++) begin
+    for (int i = 0; i < HOT_OTHERS && !hot_alone; i++) begin
       int q = (hot_other_next + i) % HOT_OTHERS;
       if (q_hot_next[q] >= 0 && cycle >= q_hot_next[q] && q_snd_nxt[q] != plan_end(q)) begin
         hot_other_next = (q + 1) % HOT_OTHERS;
@@ -1256,11 +1266,12 @@ module tb_rx_placement;
         return;
       end
     end
-    if (hot_frames < HOT_MESSAGES * 256) begin
+    if (hot_frames < hot_limit && cycle >= hot_resume) begin
       if (wire_time < real'(cycle)) wire_time = real'(cycle);
       make_frame(HOT_QP, q_snd_nxt[HOT_QP]);
       q_snd_nxt[HOT_QP] = psn_add(q_snd_nxt[HOT_QP], 1);
       hot_frames++;
+      if (hot_alone && hot_frames % 256 == 128) hot_resume = cycle + HOT_PAUSE;
     end
   endfunction
 
@@ -1294,6 +1305,11 @@ module tb_rx_placement;
       end else begin
         hot_held_since = -1;
       end
+      if (hot_alone && cycle < hot_resume && pause_seen != hot_resume && q_queued[HOT_QP] == 0
+          && q_cpl_since[HOT_QP] >= 0 && exp_data_of(HOT_QP)) begin
+        pause_seen = hot_resume;
+        pauses_tested++;
+      end
     end
   end
 
@@ -1307,7 +1323,8 @@ module tb_rx_placement;
     line_mode = 1;
     b_lat_lo  = 64;
     b_lat_hi  = 64;
-    open_reqs.push_back('{q: HOT_QP, mtu_log: 8, kind: PLAN_LARGE, messages: HOT_MESSAGES});
+    open_reqs.push_back('{q: HOT_QP, mtu_log: 8, kind: PLAN_LARGE,
+                          messages: HOT_MESSAGES + ALONE_MESSAGES});
     for (int q = 0; q < HOT_OTHERS; q++) begin
       open_reqs.push_back('{q: q, mtu_log: 8, kind: PLAN_TINY, messages: 400});
     end
@@ -1318,24 +1335,37 @@ module tb_rx_placement;
       q_cpl_since[q] = -1;
     end
     hot_frames = 0;
+    hot_resume = 0;
+    hot_limit  = HOT_MESSAGES * 256;
     wire_time  = real'(cycle + 2);
     hot_mode   = 1;
     hot_on     = 1;
-    while (hot_frames < HOT_MESSAGES * 256) @(posedge clk);
+    while (hot_frames < hot_limit) @(posedge clk);
     // The other QPs stop with the hot traffic.
+    hot_alone = 1;
+    hot_limit = (HOT_MESSAGES + ALONE_MESSAGES) * 256;
+    while (hot_frames < hot_limit) @(posedge clk);
     hot_on = 0;
     while (!drained()) @(posedge clk);
-    hot_mode = 0;
-    if (q_cpl_msn[HOT_QP] != HOT_MESSAGES)
-      fail($sformatf("hot phase: hot QP completed %0d of %0d", q_cpl_msn[HOT_QP], HOT_MESSAGES));
+    hot_mode  = 0;
+    hot_alone = 0;
+    if (q_cpl_msn[HOT_QP] != HOT_MESSAGES + ALONE_MESSAGES)
+      fail($sformatf(
+           "hot phase: hot QP completed %0d of %0d",
+           q_cpl_msn[HOT_QP],
+           HOT_MESSAGES + ALONE_MESSAGES
+           ));
     $display("tb_rx_placement: hot phase: %0d RX_COMPLETEs of other QPs, wait mean %0d, max %0d cycles (bound %0d)",
              hot_waits, hot_waits ? hot_wait_sum / hot_waits : 0, hot_wait_max, HOT_BOUND);
-    $display("tb_rx_placement: hot phase: %0d sent while the hot QP's was held, held up to %0d cycles",
-             hot_passes, hot_held_max);
+    $display(
+        "tb_rx_placement: hot phase: %0d sent while the hot QP's was held, held up to %0d cycles, %0d pauses tested",
+        hot_passes, hot_held_max, pauses_tested);
     if (hot_waits < 4 * HOT_OTHERS)
       fail($sformatf("hot phase: only %0d RX_COMPLETEs of other QPs", hot_waits));
     if (hot_passes < 2 * HOT_OTHERS || hot_held_max < 1000)
       fail("hot phase: the hot QP's RX_COMPLETE was not held for long behind its RX_DATA");
+    if (pauses_tested < ALONE_MESSAGES / 2)
+      fail($sformatf("hot phase: %0d pauses found the hot QP's RX_COMPLETE waiting", pauses_tested));
   endtask
 
   bit run_random = 1;

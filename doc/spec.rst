@@ -190,8 +190,8 @@ where n is the number of other QPs' RX_COMPLETEs queued ahead of it (at most
 127) and g is the longest run of cycles in which the event buffer refuses
 placement's events. Each RX_COMPLETE ahead takes at most 35 + g cycles (the
 check, the wait behind RX_DATA and one refusal), and a held one two cycles.
-The placement unit test holds a QP's RX_DATA queued beside 16 other QPs with
-g = 5, and checks this bound of 687 cycles.
+The placement unit test (``make test-unit``) holds a QP's RX_DATA queued
+beside 16 other QPs with g = 5, and checks this bound of 687 cycles.
 
 Writes use AXI ID 0, so their responses return in order. Placement keeps an
 in-order tracking FIFO of its write bursts. When rcv_nxt passes the last PSN

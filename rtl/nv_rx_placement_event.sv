@@ -214,9 +214,10 @@ module nv_rx_placement_event
 
   // The compare of the candidate against the 17 queued QPNs is registered and
   // used in the next cycle. It includes the RX_DATA entering now, so it
-  // covers every RX_DATA queued when the candidate leaves. An RX_DATA entering
-  // in that later cycle read its count and wrote its state after the
-  // candidate did, so it goes back on neither.
+  // covers every RX_DATA queued when the candidate leaves. An RX_DATA that
+  // enters in the cycle the candidate leaves read its count after the
+  // candidate's last merge and writes its state after the candidate's read,
+  // so neither goes back.
   always_comb begin
     held_hit = data_valid && (data.qpn == cand_qpn);
     for (int i = 0; i < HELD; i++) begin

@@ -11,8 +11,15 @@ SIM_FILES_OPT := -f
 # Random two-state start of the named module
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 
-# Elaboration check: refuses latches, combinational loops, undriven and multiply driven nets
-ELAB_RUN = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+# Elaboration check: refuses latches, combinational loops, undriven and multiply driven nets.
+# $(1) is the top, $(2) its file list and $(3) the path of RUN.log and RUN.run.json, and
+# the RAM macros in $(RAM_MACROS) stay black boxes, as in synthesis. The log is printed too.
+ELAB_RUN = rm -f $(3).log $(3).run.json; \
+  gatesyn --run-record $(3).run.json lint --top $(1) --rules chip --no-latches \
+  $(addprefix --blackbox ,$(RAM_MACROS)) -f $(2) > $(3).log 2>&1; \
+  status=$$?; cat $(3).log; exit $$status
+# Every warning of the runs in $(1) must be listed in elab_waivers.txt with its reason
+ELAB_CHECK = python3 tools/elab_check.py --waivers tools/elab_waivers.txt $(1)
 SIM_COMPILE_ONLY_OPT := --lint-only
 
 # Synthesis of the full-size design at the slow corner, RAMs as macros

@@ -42,9 +42,19 @@ test-top:
 	  --top tb_top --top-files $(RTL_F) dv/top.f --known dv/known_failures.list
 
 # ELABORATION
+# Both tops through the synthesis front end, with the RAM macros as black boxes, since synthesis
+# takes them from their Liberty and never builds their simulation models. The target fails when
+# the front end refuses the design, on any warning not listed with its reason in
+# tools/elab_waivers.txt, on a listed warning that no longer appears, and on a log or run record
+# that is missing, has a line the check cannot read or counts other warnings than the log shows.
+RAM_MACROS := $(shell sed -n 's/^RAM_MACROS = //p' syn/config.mk)
+
 elab:
-	$(call ELAB_RUN,$(TOP),$(RTL_F))
-	$(call ELAB_RUN,nv_toe_layout,$(LAYOUT_F))
+	test -n "$(RAM_MACROS)"
+	mkdir -p $(BUILD)/elab
+	$(call ELAB_RUN,$(TOP),$(RTL_F),$(BUILD)/elab/full)
+	$(call ELAB_RUN,nv_toe_layout,$(LAYOUT_F),$(BUILD)/elab/layout)
+	$(call ELAB_CHECK,$(BUILD)/elab/full $(BUILD)/elab/layout)
 
 # SYNTHESIS (outside CI)
 synth:

@@ -9,7 +9,7 @@ SIM_RANDOM_START_OPT := $(call SIM_RANDOM_START,{seed},{module})
 export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT SIM_RANDOM_START_OPT
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
-SLANG := slang --quiet
+SLANG := slang --quiet -Werror
 VERIBLE_FORMAT := verible-verilog-format
 
 .PHONY: all ci lint test test-unit test-top elab synth synth-layout synth-units equiv equiv-layout gls pnr model formal mutants regs coverage clean

@@ -50,6 +50,10 @@ def sim_options(words, seed):
     return plusargs, options
 
 
+def cycle_limit(words):
+    return max([int(word.split("=", 1)[1]) for word in words if word.startswith("+MAX_CYCLES=")] or [0])
+
+
 def run(job, sim, build, timeout):
     name, top, files, seed, words = job
     log = os.path.join(build, "logs", name + ".log")
@@ -111,6 +115,8 @@ def main():
         jobs = [job for job in jobs if re.search(args.only, job[0])]
     if not jobs:
         sys.exit("no tests selected")
+    # Highest cycle limit first, so that no long run is left alone at the end
+    jobs.sort(key=lambda job: -cycle_limit(job[4]))
 
     known = read_known(args.known)
     failures = []

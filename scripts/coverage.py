@@ -11,6 +11,8 @@ import sys
 import threading
 import time
 
+from jobslots import Slots
+
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -71,7 +73,7 @@ def optimization_makefile(obj, top, optimize, class_optimize):
     return os.path.basename(path)
 
 
-def build(job, build_dir, flags, jobs, optimize, class_optimize):
+def build(job, build_dir, flags, jobs, optimize, class_optimize, shared):
     top, filelists = job
     key = top + "".join("_" + os.path.dirname(f).replace("/", "_") for f in filelists)
     obj = os.path.join(build_dir, "obj", key)
@@ -87,7 +89,9 @@ def build(job, build_dir, flags, jobs, optimize, class_optimize):
         code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
         if code == 0:
             settings = optimization_makefile(obj, top, optimize, class_optimize)
-            make = ["make", "-C", obj, "-f", "V%s.mk" % top, "-f", settings, "-j", str(jobs)]
+            make = ["make", "-C", obj, "-f", "V%s.mk" % top, "-f", settings]
+            # Under make's jobserver the compile takes its further jobs from there
+            make += [] if shared else ["-j", str(jobs)]
             handle.write(" ".join(shlex.quote(c) for c in make) + "\n")
             handle.flush()
             code = subprocess.run(make, stdout=handle, stderr=subprocess.STDOUT).returncode
@@ -265,14 +269,16 @@ class Cores:
     """Counts the cores that builds and runs hold, so that together they never exceed the limit.
 
     Work waits while work of a higher rank waits, so that freed cores go to the top-level runs,
-    which are the longest, before the unit builds.
+    which are the longest, before the unit builds. Each piece of work also holds one slot, a job
+    of make's jobserver when there is one.
     """
 
-    def __init__(self, total):
+    def __init__(self, total, slots):
         self.total = total
         self.free = total
         self.waiting = {}
         self.condition = threading.Condition()
+        self.slots = slots
 
     def hold(self, count, rank, work, *args):
         count = min(count, self.total)
@@ -284,7 +290,8 @@ class Cores:
             self.free -= count
             self.condition.notify_all()
         try:
-            return work(*args)
+            with self.slots.slot():
+                return work(*args)
         finally:
             with self.condition:
                 self.free += count
@@ -381,7 +388,8 @@ def main():
     dats = {}
     built = []
     start = time.time()
-    cores = Cores(args.cores)
+    slots = Slots(args.cores)
+    cores = Cores(args.cores, slots)
     run_jobs = min(args.run_jobs or args.cores, args.cores)
     # Unit runs first, since they are short, then the longest top-level runs by their cycle limit,
     # so that none is left to run alone at the end. A run thread takes the first waiting run.
@@ -411,7 +419,7 @@ def main():
                 flags += ["-G" + param for param in args.top_param] + ["--coverage-user"]
             jobs = args.top_build_jobs if top_level else args.build_jobs
             pending.append(builders.submit(cores.hold, jobs, 1 if top_level else 0, build, job, args.build, flags,
-                                           jobs, args.optimize, args.class_optimize))
+                                           jobs, args.optimize, args.class_optimize, slots.shared))
         # Top-level runs wait for the unit builds while unit runs are left to start, so that a
         # rebuilt top level does not take the run threads ahead of the short unit runs
         held = []

@@ -17,6 +17,8 @@ import shutil
 import subprocess
 import sys
 
+from jobslots import Slots
+
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
     ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
@@ -133,7 +135,12 @@ def apply_row(row, root):
     return True
 
 
-def run_one(row, tests, build, sim, timeout):
+def run_one(row, tests, build, sim, timeout, slots):
+    with slots.slot():
+        return run_mutant(row, tests, build, sim, timeout)
+
+
+def run_mutant(row, tests, build, sim, timeout):
     work = os.path.abspath(os.path.join(build, row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -181,8 +188,10 @@ def run(args):
             if words:
                 waived[words[0]] = words[1].strip() if len(words) > 1 else ""
     bad = []
-    with cf.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
-        futures = {pool.submit(run_one, row, tests, args.build, sim, args.timeout): row for row in selected}
+    slots = Slots(args.jobs)
+    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, tests, args.build, sim, args.timeout, slots): row
+                   for row in selected}
         for future in cf.as_completed(futures):
             row = futures[future]
             ident, result, log = future.result()
@@ -214,6 +223,8 @@ def main():
     p_run.add_argument("--waivers")
     p_run.add_argument("--build", default="build/mutants")
     p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                       help="mutants at once, each also a job of make's jobserver when there is one")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 

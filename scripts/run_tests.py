@@ -9,6 +9,8 @@ import subprocess
 import sys
 import time
 
+from jobslots import Slots
+
 
 def read_list(path):
     rows = []
@@ -54,7 +56,7 @@ def cycle_limit(words):
     return max([int(word.split("=", 1)[1]) for word in words if word.startswith("+MAX_CYCLES=")] or [0])
 
 
-def run(job, sim, build, timeout):
+def run(job, sim, build, timeout, slots):
     name, top, files, seed, words = job
     log = os.path.join(build, "logs", name + ".log")
     try:
@@ -68,15 +70,16 @@ def run(job, sim, build, timeout):
         command += [os.environ.get("SIM_FILES_OPT", "-f"), item]
     command += [os.environ.get("SIM_TOP_OPT", "--top"), top,
                 os.environ.get("SIM_SEED_OPT", "--seed"), str(seed)] + plusargs
-    start = time.time()
-    try:
-        proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as err:
-        output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-        output += "\nwall-clock timeout after %d s\n" % timeout
-        code = -1
+    with slots.slot():
+        start = time.time()
+        try:
+            proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  text=True, timeout=timeout)
+            output, code = proc.stdout, proc.returncode
+        except subprocess.TimeoutExpired as err:
+            output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+            output += "\nwall-clock timeout after %d s\n" % timeout
+            code = -1
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(c) for c in command) + "\n" + output)
     passed = code == 0 and re.search(r"^\s*PASS\b", output, re.M) is not None
@@ -92,7 +95,8 @@ def main():
     parser.add_argument("--unit-list", help="unit list: name top filelist seed [plusargs]")
     parser.add_argument("--known", help="known failures: name reason")
     parser.add_argument("--only", help="regular expression on test names")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="simulations at once, each also a job of make's jobserver when there is one")
     parser.add_argument("--timeout", type=int, default=3000)
     args = parser.parse_args()
 
@@ -120,8 +124,9 @@ def main():
 
     known = read_known(args.known)
     failures = []
+    slots = Slots(args.jobs)
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, job, sim, args.build, args.timeout) for job in jobs]
+        futures = [pool.submit(run, job, sim, args.build, args.timeout, slots) for job in jobs]
         for future in cf.as_completed(futures):
             name, passed, seconds, log = future.result()
             if passed:

@@ -12,12 +12,19 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
 SLANG := slang --quiet -Werror
 VERIBLE_FORMAT := verible-verilog-format
 
-.PHONY: all ci lint test test-unit test-top elab synth synth-layout synth-units equiv equiv-layout gls pnr model formal mutants regs coverage clean
+.PHONY: all ci ci-checks lint test test-unit test-top elab synth synth-layout synth-units equiv equiv-layout gls pnr model formal mutants regs coverage clean
 
 all: lint test elab
 
-# CI: everything that runs on each landing
-ci: lint elab test formal mutants coverage
+# CI: everything that runs on each landing. The checks run side by side under make's jobserver
+# with CI_JOBS jobs, and the scripts of tests, mutants and coverage take a job from it for every
+# simulation or build past their first, so CI_JOBS bounds the work at once. The longest start first.
+CI_JOBS ?= $(shell nproc)
+
+ci:
+	$(MAKE) --no-print-directory -j$(CI_JOBS) ci-checks
+
+ci-checks: coverage test-top mutants formal test-unit lint elab
 
 # LINT
 lint:

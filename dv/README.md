@@ -113,11 +113,13 @@ The cover points are covergroups in `nv_tb_cover.sv`, sampled in both engines. V
 
 The builds run side by side. The unit runs start first, and the top-level runs follow with the highest cycle limit first, so that no long run is left alone at the end. `COVERAGE_RUN_JOBS` caps the simulations at once (one a core when it is unset), and each run's wall and processor time are printed. `--shortest-first` of `scripts/coverage.py` turns the top-level order round, which gives partial figures early on a busy machine.
 
+In `make ci` coverage runs beside the other checks, under make's jobserver with `CI_JOBS` jobs (one a core when it is unset). The test, mutant and coverage scripts take a job from it for each simulation or build past their first, SymbiYosys does the same for its tasks, and a Verilator build's compile draws its jobs from there, so no more than `CI_JOBS` of them run at once. Coverage and the top-level tests start first, and `scripts/run_tests.py` also takes its list with the highest cycle limit first. Run on its own, or under make without `-j`, each script keeps its own limit (`--jobs`, `--cores`).
+
 The two-engine model at 256 QPs is slow in Verilator. A top-level test runs at 700 to 3,600 cycles a second of processor time, and the busiest tests at about 1,000. The layout configuration holds over a thousand register-file macro models, and with `-fno-inline` they and their RAM wrappers took about a third of the profile of `one_message`. We compile the top level with its modules inlined, because with `-fno-inline` the model took 1.5 times the processor time on `one_message` (3.5 s and 4.1 s against 2.3 s and 2.4 s). The RTL compiles at -O1 and the testbench classes at -O0. At -O2 the model ran `one_message` no faster (3.3 s against 3.2 s).
 
 ### Last measurement
 
-In `make ci` on an otherwise idle machine (`.ci/run` on a clean clone, 41 minutes in all), coverage took about 17 minutes, with the top-level build at 149 s and the host unit build at 333 s. Every run passed except the listed known failure of `rx_rate_min`, whose coverage counts, and the target passed.
+In `make ci` on an otherwise idle machine, while its checks still ran one after another (`.ci/run` on a clean clone, 41 minutes in all), coverage took about 17 minutes, with the top-level build at 149 s and the host unit build at 333 s. Every run passed except the listed known failure of `rx_rate_min`, whose coverage counts, and the target passed.
 
 | Figure | Value |
 | --- | --- |

@@ -9,15 +9,22 @@ SIM_RANDOM_START_OPT := $(call SIM_RANDOM_START,{seed},{module})
 export SIM_RUN SIM_SEED_OPT SIM_TOP_OPT SIM_FILES_OPT SIM_COMPILE_ONLY_OPT SIM_RANDOM_START_OPT
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing lint/verilator.vlt
-SLANG := slang --quiet
+SLANG := slang --quiet -Werror
 VERIBLE_FORMAT := verible-verilog-format
 
-.PHONY: all ci lint test test-unit test-top elab synth synth-layout synth-units equiv equiv-layout gls pnr model formal mutants regs coverage clean
+.PHONY: all ci ci-checks lint test test-unit test-top elab synth synth-layout synth-units equiv equiv-layout gls pnr model formal mutants regs coverage clean
 
 all: lint test elab
 
-# CI: everything that runs on each landing
-ci: lint elab test formal mutants coverage
+# CI: everything that runs on each landing. The checks run side by side under make's jobserver
+# with CI_JOBS jobs, and the scripts of tests, mutants and coverage take a job from it for every
+# simulation or build past their first, so CI_JOBS bounds the work at once. The longest start first.
+CI_JOBS ?= $(shell nproc)
+
+ci:
+	$(MAKE) --no-print-directory -j$(CI_JOBS) ci-checks
+
+ci-checks: coverage test-top mutants formal test-unit lint elab
 
 # LINT
 lint:
@@ -42,9 +49,19 @@ test-top:
 	  --top tb_top --top-files $(RTL_F) dv/top.f --known dv/known_failures.list
 
 # ELABORATION
+# Both tops through the synthesis front end, with the RAM macros as black boxes, since synthesis
+# takes them from their Liberty and never builds their simulation models. The target fails when
+# the front end refuses the design, on any warning not listed with its reason in
+# tools/elab_waivers.txt, on a listed warning that no longer appears, and on a log or run record
+# that is missing, has a line the check cannot read or counts other warnings than the log shows.
+RAM_MACROS := $(shell sed -n 's/^RAM_MACROS = //p' syn/config.mk)
+
 elab:
-	$(call ELAB_RUN,$(TOP),$(RTL_F))
-	$(call ELAB_RUN,nv_toe_layout,$(LAYOUT_F))
+	test -n "$(RAM_MACROS)"
+	mkdir -p $(BUILD)/elab
+	$(call ELAB_RUN,$(TOP),$(RTL_F),$(BUILD)/elab/full)
+	$(call ELAB_RUN,nv_toe_layout,$(LAYOUT_F),$(BUILD)/elab/layout)
+	$(call ELAB_CHECK,$(BUILD)/elab/full $(BUILD)/elab/layout)
 
 # SYNTHESIS (outside CI)
 synth:

@@ -24,6 +24,12 @@ module nv_tb_cover
   input qpn_t                         ret_qpn,
   input logic                         ret_last,
 
+  // EVENT SOURCES
+  input logic                         ack_ev_valid,
+  input nv_event_t                    ack_ev,
+  input logic                         rx_ev_valid,
+  input logic                         host_ev_ready,
+
   // PIPELINE S2, TIMER
   input logic                         s2_valid,
   input nv_event_t                    s2_ev,
@@ -31,12 +37,10 @@ module nv_tb_cover
   input logic                         tmr_ev_valid,
   input logic                         tmr_ev_ready,
   input nv_event_t                    tmr_ev,
-  input logic                         tmr_cmd_valid,
-  input logic                         tmr_cmd_ready,
-  input nv_tmr_cmd_t                  tmr_cmd,
 
   // EVENT BUFFER
   input logic                         evb_network_room,
+  input logic                         evb_spare_any,
 
   // PLACEMENT
   input logic                         pkt_valid,
@@ -60,7 +64,11 @@ module nv_tb_cover
 );
 
   // Everything is sampled at the falling clock edge. At the rising edge a
-  // sample can race the engine's own registers and RAM outputs.
+  // sample can race the engine's own registers and RAM outputs. Every
+  // covergroup takes its values through sample() from this module's own
+  // processes, because Verilator builds one class for a covergroup of a
+  // module bound twice, and a clocked covergroup then reads the signals of
+  // one engine only.
 
   // TRAFFIC IN THE LAST CYCLES
   localparam int unsigned QUIET = 32;
@@ -78,56 +86,117 @@ module nv_tb_cover
     end
   end
 
-  // EMPTYING ACKS AWAITING THEIR TIMER COMMAND
-  // An ACK that moves snd_una to snd_nxt is tracked from S2 until its timer
-  // command reaches the timer. An expiry of that QP meanwhile carries the
-  // generation the ACK retires.
-  logic [CFG.num_qp-1:0] ack_open = '0;
-  logic                  emptying_ack;
+  // CORNER CASES
+  // Each case is counted into nv_tb_corner_pkg, whose counts the corner tests
+  // check, and sampled by the covergroup below.
+  localparam int unsigned QP_AW = $clog2(CFG.num_qp);
 
+  logic                 new_and_return;
+  logic                 emptying_ack;
+  logic                 meet_offer;
+  logic                 meet_at_buffer;
+  logic                 meet_at_pipeline;
+  logic                 timer_taken_full;
+  logic                 sender_wrap;
+  logic                 packet_taken;
+  logic                 receiver_wrap;
+  logic                 duplicate;
+  logic                 duplicate_after_completion;
+
+  logic [CFG.num_qp-1:0] meet_open = '0;  // ACK offered beside an expiry, not yet in S2
+  psn_t                  meet_psn  [CFG.num_qp];
+  logic [CFG.num_qp-1:0] took_last_psn = '0;  // placement took PSN 2^24 - 1
+
+  assign new_and_return = notice_valid && ret_valid && (notice_qpn == ret_qpn);
+
+  // Expiry beside the ACK that empties the window. At the event buffer the
+  // ACK is only known to empty the window once S2 reads it with its context.
   assign emptying_ack = s2_valid && (s2_ev.kind == EV_RX_ACK) && (s2_ctx.snd_una != s2_ctx.snd_nxt)
       && (s2_ev.body.rx_ack.cum_psn == s2_ctx.snd_nxt);
+  assign meet_offer = tmr_ev_valid && ack_ev_valid && (ack_ev.kind == EV_RX_ACK) && (ack_ev.qpn == tmr_ev.qpn);
+  assign meet_at_buffer = emptying_ack && meet_open[s2_ev.qpn[QP_AW-1:0]]
+      && (meet_psn[s2_ev.qpn[QP_AW-1:0]] == s2_ev.body.rx_ack.cum_psn);
+  assign meet_at_pipeline = emptying_ack && tmr_ev_valid && (tmr_ev.qpn == s2_ev.qpn);
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      ack_open <= '0;
+      meet_open <= '0;
     end else begin
-      if (tmr_cmd_valid && tmr_cmd_ready) begin
-        ack_open[tmr_cmd.qpn[$clog2(CFG.num_qp)-1:0]] <= 1'b0;
+      if (s2_valid && (s2_ev.kind == EV_RX_ACK) && (meet_psn[s2_ev.qpn[QP_AW-1:0]] == s2_ev.body.rx_ack.cum_psn))
+      begin
+        meet_open[s2_ev.qpn[QP_AW-1:0]] <= 1'b0;
       end
-      if (emptying_ack) begin
-        ack_open[s2_ev.qpn[$clog2(CFG.num_qp)-1:0]] <= 1'b1;
+      if (meet_offer) begin
+        meet_open[ack_ev.qpn[QP_AW-1:0]] <= 1'b1;
+        meet_psn[ack_ev.qpn[QP_AW-1:0]]  <= ack_ev.body.rx_ack.cum_psn;
       end
     end
   end
 
-  // CORNER CASES
-  covergroup cg_corner @(negedge clk);
+  // Timer event taken with the network room gone
+  assign timer_taken_full = init_done && !evb_network_room && tmr_ev_valid && tmr_ev_ready;
+
+  // PSN wrap on the sending and the receiving side
+  assign sender_wrap = s2_valid && (s2_ev.kind == EV_RX_ACK) && (s2_ctx.snd_nxt < s2_ctx.snd_una);
+  assign packet_taken = pkt_valid && pkt_ready;
+  assign receiver_wrap = packet_taken && (pkt.psn == '0) && took_last_psn[pkt.qpn[QP_AW-1:0]];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      took_last_psn <= '0;
+    end else if (packet_taken) begin
+      took_last_psn[pkt.qpn[QP_AW-1:0]] <= (pkt.psn == '1);
+    end
+  end
+
+  // Duplicate judged after its message's completion marker
+  assign duplicate = pl_s8_pkt && (pl_s8_outcome == RXO_DUPLICATE);
+  assign duplicate_after_completion = duplicate && msn_t'(pl_s8_msn - pl_s8_pred_cpl) >= msn_t'(1 << (MSN_W - 1));
+
+  initial nv_tb_corner_pkg::probes++;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (new_and_return && ret_last) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_NEW_AND_RETURN_LAST]++;
+      if (new_and_return && !ret_last) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_NEW_AND_RETURN_NOT_LAST]++;
+      if (meet_at_buffer) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_TIMEOUT_AT_BUFFER]++;
+      if (meet_at_pipeline) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_TIMEOUT_AT_PIPELINE]++;
+      if (timer_taken_full) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_TIMER_TAKEN_FULL]++;
+      if (sender_wrap) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_SENDER_WRAP]++;
+      if (receiver_wrap) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_RECEIVER_WRAP]++;
+      if (duplicate_after_completion) nv_tb_corner_pkg::hits[nv_tb_corner_pkg::CASE_DUPLICATE_AFTER_COMPLETION]++;
+      if (notice_valid || ret_valid) nv_tb_corner_pkg::seen[nv_tb_corner_pkg::SEEN_NOTICE_OR_RETURN]++;
+      if (tmr_ev_valid && tmr_ev_ready) nv_tb_corner_pkg::seen[nv_tb_corner_pkg::SEEN_EXPIRY]++;
+      if (emptying_ack) nv_tb_corner_pkg::seen[nv_tb_corner_pkg::SEEN_EMPTYING_ACK]++;
+      if (init_done && !evb_network_room) nv_tb_corner_pkg::seen[nv_tb_corner_pkg::SEEN_NETWORK_ROOM_GONE]++;
+      if (s2_valid && (s2_ev.kind == EV_RX_ACK)) nv_tb_corner_pkg::seen[nv_tb_corner_pkg::SEEN_ACK_AT_S2]++;
+      if (packet_taken) nv_tb_corner_pkg::seen[nv_tb_corner_pkg::SEEN_PACKET]++;
+      if (duplicate) nv_tb_corner_pkg::seen[nv_tb_corner_pkg::SEEN_DUPLICATE]++;
+    end
+  end
+
+  covergroup cg_corner with function sample(bit new_and_return, bit ret_last, bit timeout_meet, bit sender_wrap,
+                                             bit receiver_wrap, bit duplicate_after_completion,
+                                             bit timer_taken_full);
     option.per_instance = 0;
-    new_and_return: coverpoint {notice_valid && ret_valid && (notice_qpn == ret_qpn), ret_last}
-        iff (rst_n) {
+    new_and_return: coverpoint {new_and_return, ret_last} {
       bins last     = {2'b11};
       bins not_last = {2'b10};
     }
-    timeout_meets_emptying_ack: coverpoint tmr_ev_valid && tmr_ev_ready
-        && ack_open[tmr_ev.qpn[$clog2(CFG.num_qp)-1:0]] iff (rst_n) {
+    timeout_meets_emptying_ack: coverpoint timeout_meet {
       bins hit = {1'b1};
     }
-    sender_psn_wrap: coverpoint s2_valid && (s2_ev.kind == EV_RX_ACK) && (s2_ctx.snd_nxt < s2_ctx.snd_una)
-        iff (rst_n) {
+    sender_psn_wrap: coverpoint sender_wrap {
       bins hit = {1'b1};
     }
-    receiver_psn_wrap: coverpoint pkt_valid && pkt_ready && (pkt.psn == '1) iff (rst_n) {
+    receiver_psn_wrap: coverpoint receiver_wrap {
       bins hit = {1'b1};
     }
-    duplicate_after_completion: coverpoint pl_s8_pkt && (pl_s8_outcome == RXO_DUPLICATE)
-        && msn_t'(pl_s8_msn - pl_s8_pred_cpl) >= msn_t'(1 << (MSN_W - 1)) iff (rst_n) {
+    duplicate_after_completion: coverpoint duplicate_after_completion {
       bins hit = {1'b1};
     }
-    full_buffer_timer_pending: coverpoint {tmr_ev_valid, tmr_ev_ready} iff (rst_n && init_done
-        && !evb_network_room) {
-      bins waiting = {2'b10};
-      bins taken   = {2'b11};
+    full_buffer_timer_pending: coverpoint timer_taken_full {
+      bins taken = {1'b1};
     }
   endgroup
 
@@ -156,9 +225,9 @@ module nv_tb_cover
   endgroup
 
   // COMPLETION STATUS
-  covergroup cg_completion @(negedge clk);
+  covergroup cg_completion with function sample(nv_status_e status);
     option.per_instance = 0;
-    status: coverpoint cqe_status iff (rst_n && cqe_load) {
+    status: coverpoint status {
       bins ok             = {ST_OK};
       bins length_error   = {ST_LENGTH_ERROR};
       bins retry_exceeded = {ST_RETRY_EXCEEDED};
@@ -168,10 +237,9 @@ module nv_tb_cover
   endgroup
 
   // QP STATE CHANGES
-  covergroup cg_qp_state @(negedge clk);
+  covergroup cg_qp_state with function sample(nv_qp_state_e state, nv_qp_state_e next_state, nv_status_e next_cause);
     option.per_instance = 0;
-    change: coverpoint {qp_state, qp_next_state, qp_next_cause}
-        iff (rst_n && qp_valid && qp_we && (qp_state != qp_next_state)) {
+    change: coverpoint {state, next_state, next_cause} {
       bins open           = {{QPS_RESET, QPS_READY, ST_OK}};
       bins reset_ready    = {{QPS_READY, QPS_DRAINING, ST_OK}};
       bins retry_exceeded = {{QPS_READY, QPS_DRAINING, ST_RETRY_EXCEEDED}};
@@ -202,6 +270,12 @@ module nv_tb_cover
 
   always @(negedge clk) begin
     if (rst_n) begin
+      corner.sample(new_and_return, ret_last, meet_at_buffer || meet_at_pipeline, sender_wrap, receiver_wrap,
+                    duplicate_after_completion, timer_taken_full);
+      if (cqe_load) completion.sample(cqe_status);
+      if (qp_valid && qp_we && (qp_state != qp_next_state)) begin
+        qp_state_cover.sample(qp_state, qp_next_state, qp_next_cause);
+      end
       for (int i = 0; i < NUM_CNT; i++) begin
         if (count_step[i] != '0) drop.sample(nv_cnt_e'(i));
       end
@@ -214,6 +288,13 @@ module nv_tb_cover
   always @(negedge rst_n) begin
     reset.sample(1'b1, traffic);
   end
+
+  // A timer event may use the reserve, so at a full buffer it waits only
+  // behind a network or host event, or while no entry is free.
+  a_timer_waits_for_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    init_done && !evb_network_room && tmr_ev_valid && !tmr_ev_ready
+      |-> ack_ev_valid || rx_ev_valid || host_ev_ready || !evb_spare_any);
 
 endmodule
 
@@ -234,16 +315,18 @@ bind nv_toe_top nv_tb_cover #(
   .ret_valid        (ret_valid),
   .ret_qpn          (ret_qpn),
   .ret_last         (ret_last),
+  .ack_ev_valid     (ack_ev_valid),
+  .ack_ev           (ack_ev),
+  .rx_ev_valid      (rx_ev_valid),
+  .host_ev_ready    (host_ev_ready),
   .s2_valid         (u_pipeline.s2_valid),
   .s2_ev            (u_pipeline.s2_ev),
   .s2_ctx           (u_pipeline.ram_rdata),
   .tmr_ev_valid     (tmr_ev_valid),
   .tmr_ev_ready     (tmr_ev_ready),
   .tmr_ev           (tmr_ev),
-  .tmr_cmd_valid    (tmr_cmd_valid),
-  .tmr_cmd_ready    (tmr_cmd_ready),
-  .tmr_cmd          (tmr_cmd),
   .evb_network_room (u_event_buffer.spare_over_reserve),
+  .evb_spare_any    (u_event_buffer.spare_any),
   .pkt_valid        (pkt_valid),
   .pkt_ready        (pkt_ready),
   .pkt              (pkt),

@@ -7,6 +7,7 @@ package nv_tb_recovery_pkg;
   import nv_tb_tests_pkg::*;
   import nv_tb_directed_pkg::*;
   import nv_tb_errors_pkg::*;
+  import nv_tb_corner_pkg::*;
 
   function automatic int ack_psn(const ref byte unsigned bytes[$]);
     return int'(field(bytes, TH + 5, 3));
@@ -283,6 +284,10 @@ package nv_tb_recovery_pkg;
     endtask
 
     // TIMEOUT AGAINST THE LAST ACK
+    function int unsigned meetings();
+      return hits[CASE_TIMEOUT_AT_BUFFER] + hits[CASE_TIMEOUT_AT_PIPELINE];
+    endfunction
+
     // One message of four packets per round. The ACKs that carry its end PSN
     // are held back by `delay` cycles. The timer starts at the post, so a sweep
     // of the delay moves the ACK across the timer's deadline.
@@ -338,6 +343,7 @@ package nv_tb_recovery_pkg;
       int ack_first_stale = 0;
       int timeout_first = 0;
       int timeout_first_dropped = 0;
+      int rounds = 0;
       host_cq_setup(0, 0, 10);
       host_cq_setup(1, 0, 10);
       open_pair(qpn_a, qpn_b, mtu_log, 24'h00C000, 24'h003000, 0, 0, 7);
@@ -359,19 +365,24 @@ package nv_tb_recovery_pkg;
         if (timeouts != 0) hi = mid;
         else lo = mid;
       end
-      for (int delay = hi - window; delay <= hi + window; delay++) begin
-        race_round(filter, qpn_a, qpn_b, mtu_log, length, delay, timeouts, stale, resent, dropped);
-        if (timeouts == 0 && stale == 0) ack_first++;
-        if (timeouts == 0 && stale != 0) ack_first_stale++;
-        if (timeouts != 0 && dropped == 0) timeout_first++;
-        if (timeouts != 0 && dropped != 0) timeout_first_dropped++;
+      // The tick's phase against the post differs from round to round, so
+      // the sweep is repeated until the expiry has met the emptying ACK
+      for (int pass = 0; pass < 4 && (pass == 0 || meetings() == 0); pass++) begin
+        for (int delay = hi - window; delay <= hi + window; delay++) begin
+          race_round(filter, qpn_a, qpn_b, mtu_log, length, delay, timeouts, stale, resent, dropped);
+          rounds++;
+          if (timeouts == 0 && stale == 0) ack_first++;
+          if (timeouts == 0 && stale != 0) ack_first_stale++;
+          if (timeouts != 0 && dropped == 0) timeout_first++;
+          if (timeouts != 0 && dropped != 0) timeout_first_dropped++;
+        end
       end
 
       foreach (filter.sends[psn])
         if (filter.sends[psn] > 2)
           tb_error($sformatf("timeout_ack_race: PSN %06h was sent %0d times", psn, filter.sends[psn]));
       $display("figure: timeout_ack_race deadline at an ACK delay of %0d cycles; sweep of %0d rounds: %0d ACK first, %0d ACK first with a stale expiry, %0d timeout first with the resend sent, %0d timeout first with the resend dropped at issue",
-               hi, 2 * window + 1, ack_first, ack_first_stale, timeout_first, timeout_first_dropped);
+               hi, rounds, ack_first, ack_first_stale, timeout_first, timeout_first_dropped);
       if (ack_first + ack_first_stale == 0 || timeout_first + timeout_first_dropped == 0)
         tb_error("timeout_ack_race: the sweep did not cross the timer's deadline");
 
@@ -507,6 +518,7 @@ package nv_tb_recovery_pkg;
       int unsigned timeouts;
       int unsigned waited_full;
       longint unsigned post_cycle;
+      int extra_messages = 0;
       int rto_cycles = timeout_base * timer_div;
       set_qp_cap(0, 65535);
       host_cq_setup(0, 0, 8);
@@ -533,6 +545,17 @@ package nv_tb_recovery_pkg;
         read_counter(0, "PP_TIMEOUTS", timeouts_at_resend);
         repeat (500) @(tick);
         read_counter(0, "RX_NO_CREDIT", refused_later);
+
+        // The expiry must be taken in a cycle without network room, but an
+        // entry freed by the pipeline gives that room until the next credit.
+        // While the cover modules have not seen it, a further message is lost.
+        while (extra_messages < 3 && hits[CASE_TIMER_TAKEN_FULL] == 0) begin
+          extra_messages++;
+          recv(1, 43, 1000);
+          repeat (200) @(tick);
+          send(0, 42, 1000);
+          wait_send_done(0, 42, 1 + extra_messages);
+        end
       end
       flood_on = 0;
       $display("figure: timer_full_buffer %0d ACKs replayed; resend %0d cycles after the post (timeout %0d cycles); RX_NO_CREDIT %0d at the post, %0d at the resend, %0d 500 cycles later; PP_TIMEOUTS %0d at the resend",
@@ -554,7 +577,8 @@ package nv_tb_recovery_pkg;
       wait_events_drained(0, 300000);
       read_counter(0, "EV_WAIT_FULL", waited_full);
       read_counter(0, "PP_TIMEOUTS", timeouts);
-      $display("figure: timer_full_buffer EV_WAIT_FULL %0d, PP_TIMEOUTS %0d at the end", waited_full, timeouts);
+      $display("figure: timer_full_buffer EV_WAIT_FULL %0d, PP_TIMEOUTS %0d at the end, %0d further lost messages",
+               waited_full, timeouts, extra_messages);
       if (waited_full != 0)
         tb_error($sformatf("timer_full_buffer: EV_WAIT_FULL is %0d, the reserve should take every timer event",
                            waited_full));
@@ -951,7 +975,52 @@ package nv_tb_recovery_pkg;
         "event_spacing":     test_event_spacing();
         default:             super.run_test();
       endcase
+      check_corners();
     endtask
+
+    // CORNER CASES REACHED
+    // The cover module of each engine counts every corner case. A corner test
+    // fails when its case was not reached, and also when the counts cannot be
+    // trusted: no cover module bound, or none saw the events the case rests on.
+    function void expect_corner(input nv_tb_case_e which, input nv_tb_seen_e base);
+      $display("figure: %s corner case '%s' reached %0d times (%0d cover modules, base events %0d)", test_name,
+               case_name(which), hits[which], probes, seen[base]);
+      if (probes != 2) tb_error($sformatf("%s: %0d cover modules are bound, expected one an engine", test_name, probes));
+      else if (seen[base] == 0)
+        tb_error($sformatf("%s: the cover modules saw none of the events that '%s' rests on", test_name,
+                           case_name(which)));
+      else if (hits[which] == 0)
+        tb_error($sformatf("%s: the corner case '%s' was not reached", test_name, case_name(which)));
+    endfunction
+
+    function void check_corners();
+      case (test_name)
+        "event_spacing": begin
+          $display("figure: event_spacing notice beside a return of its QP %0d times with ret_last set, %0d with it clear",
+                   hits[CASE_NEW_AND_RETURN_LAST], hits[CASE_NEW_AND_RETURN_NOT_LAST]);
+          if (hits[CASE_NEW_AND_RETURN_LAST] == 0) expect_corner(CASE_NEW_AND_RETURN_NOT_LAST, SEEN_NOTICE_OR_RETURN);
+          else expect_corner(CASE_NEW_AND_RETURN_LAST, SEEN_NOTICE_OR_RETURN);
+        end
+        "timeout_ack_race": begin
+          $display("figure: timeout_ack_race expiry beside the emptying ACK %0d times at the event buffer, %0d times at S2",
+                   hits[CASE_TIMEOUT_AT_BUFFER], hits[CASE_TIMEOUT_AT_PIPELINE]);
+          if (hits[CASE_TIMEOUT_AT_BUFFER] == 0) expect_corner(CASE_TIMEOUT_AT_PIPELINE, SEEN_EMPTYING_ACK);
+          else expect_corner(CASE_TIMEOUT_AT_BUFFER, SEEN_EMPTYING_ACK);
+          if (seen[SEEN_EXPIRY] == 0) tb_error("timeout_ack_race: the cover modules saw no expiry");
+        end
+        "timer_full_buffer", "timer_burst_full_buffer": begin
+          expect_corner(CASE_TIMER_TAKEN_FULL, SEEN_NETWORK_ROOM_GONE);
+        end
+        "psn_wrap", "burst_psn_wrap": begin
+          expect_corner(CASE_SENDER_WRAP, SEEN_ACK_AT_S2);
+          expect_corner(CASE_RECEIVER_WRAP, SEEN_PACKET);
+        end
+        "late_duplicate": begin
+          expect_corner(CASE_DUPLICATE_AFTER_COMPLETION, SEEN_DUPLICATE);
+        end
+        default: ;
+      endcase
+    endfunction
 
     // Events entered and processed match once the engine is quiet
     virtual task check_engine(input int e, input int unsigned counters[NUM_COUNTERS]);

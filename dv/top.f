@@ -1,4 +1,5 @@
 dv/nv_tb_pkg.sv
+dv/nv_tb_corner.sv
 dv/nv_tb_model.sv
 dv/nv_tb_axil.sv
 dv/nv_tb_host.sv

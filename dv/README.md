@@ -19,7 +19,8 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
 | `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
 | `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, and an engine reset with completion writes open |
-| `nv_tb_cover.sv` | cover points of the test plan, bound into every engine |
+| `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
+| `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |
@@ -95,14 +96,32 @@ Where the documents leave a choice open, the model takes the one below.
 
 The cover points are covergroups in `nv_tb_cover.sv`, sampled in both engines. Verilator counts their bins into the coverage data, and the target fails when a bin of this file has no hit, unless `coverage_gaps.list` names the bin with its reason. A listed bin that is hit fails the target too, so the list stays current. The simulator compiles them but reports nothing.
 
+Every covergroup takes its values as arguments of `sample()`, called from the cover module's own processes. Verilator 5.052 builds one class for a covergroup declared in a module that is bound twice, and a covergroup clocked by `@(negedge clk)` then read the signals of engine B in both instances. That is why `timeout_meets_emptying_ack` and both bins of `full_buffer_timer_pending` were never hit at 256 QPs: in `timeout_ack_race`, `timer_full_buffer` and `timer_burst_full_buffer` the expiries and the full buffer are engine A's, and B has no timer running. The stimulus was not at fault. Run in the simulator at 256 QPs (`LAYOUT=1`) and in the Verilator build, those tests reach their cases in engine A, and the covergroup of that build counted a hit of engine B twice.
+
+The corner cases are also counted per cycle into `nv_tb_corner_pkg`, and each corner test fails at its end when its count is zero, when fewer than two cover modules are bound, or when the cover modules saw none of the events its case rests on. This check runs in the simulator and in Verilator alike.
+
+| Test | Case that must be counted |
+| --- | --- |
+| `event_spacing` | `new_and_return`, either bin |
+| `timeout_ack_race` | `timeout_meets_emptying_ack` |
+| `timer_full_buffer`, `timer_burst_full_buffer` | `full_buffer_timer_pending` |
+| `psn_wrap`, `burst_psn_wrap` | `sender_psn_wrap` and `receiver_psn_wrap` |
+| `late_duplicate` | `duplicate_after_completion` |
+
+The replayed ACKs of `event_spacing` met a return of their QP 76 times with `ret_last` clear, and with it set once at 4,096 QPs and never at 256 QPs. A QP's events return once every 7 cycles there, and a return with `ret_last` set needs the next ACK's notice in exactly the cycle after the QP's queue ran empty. The `last` bin is reached in `timeout_ack_race` at 256 QPs, so `event_spacing` requires either bin.
+
+`timeout_ack_race` repeats its sweep around the deadline, up to four passes, until the expiry has met the emptying ACK, because the phase of the timer tick against the post changes from round to round. `timer_full_buffer` loses a further message, up to three, until an expiry has been taken without network room, because an entry freed by the pipeline gives room until the next credit is granted.
+
+A timer event that waits at a full buffer is not a cover point. The event buffer lets timer and host events use the reserve and has them wait only while no entry is free, and network events go first. The assertion `a_timer_waits_for_cause` of the cover module therefore requires a network event, a host event taken, or no free entry in every cycle where a timer event waits with the network room gone.
+
 | Group | Bin | Hit when |
 | --- | --- | --- |
 | corner | `new_and_return` | a notice and a return for the same QP reach the scheduler in one cycle, with `ret_last` set and clear |
-| corner | `timeout_meets_emptying_ack` | the timer hands over an expiry of a QP between the pipeline reading an ACK that moves snd_una to snd_nxt (S2) and the timer taking that ACK's command |
+| corner | `timeout_meets_emptying_ack` | an expiry of a QP is offered to the event buffer in the cycle the ACK that moves its snd_una to snd_nxt is offered there, or in the cycle the pipeline reads that ACK (S2). The ACK is known to empty the window only in S2, which also confirms a meeting at the buffer |
 | corner | `sender_psn_wrap` | the pipeline reads an ACK for a QP whose snd_nxt has wrapped past 2^24 while snd_una has not |
-| corner | `receiver_psn_wrap` | placement takes a packet with PSN 2^24 − 1 |
+| corner | `receiver_psn_wrap` | placement takes PSN 0 of a QP right after PSN 2^24 − 1 of that QP |
 | corner | `duplicate_after_completion` | placement judges a packet duplicate whose message already has its completion marker |
-| corner | `full_buffer_timer_pending` | the timer offers an expiry while the event buffer refuses network credits for want of room, waiting and taken |
+| corner | `full_buffer_timer_pending` | the event buffer takes a timer event while it refuses network credits for want of room (`taken`) |
 | drop | one bin a class | the counter of that drop class steps (RX_BAD_FLAG to RX_FIFO_FULL, PL_DUPLICATE to PL_COMPLETE_SKIPPED, PP_ACK_IGNORED, PP_STALE_TIMEOUT, PP_NOT_READY, TX_RETX_DROPPED, HI_DB_IGNORED, HI_CQ_OVERRUN, HI_CMD_REFUSED) |
 | completion | one bin a status | a completion entry with that status is built for writing |
 | qp_state | `open`, `reset_ready`, `retry_exceeded`, `dma_error`, `reset_error`, `drained_reset`, `drained_retry`, `drained_dma` | the QP table writes that change of state, with its cause |

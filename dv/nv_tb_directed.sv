@@ -247,6 +247,28 @@ package nv_tb_directed_pkg;
     endfunction
   endclass
 
+  // Holds back the first transmission of the data PSNs [first, first + count)
+  // to one QP by `delay` cycles
+  class nv_tb_hold_filter extends nv_tb_link_filter;
+    int receiver_qpn;
+    int first;
+    int count;
+    int delay;
+    int seen[int];
+    int held;
+
+    virtual function int judge(int src, const ref byte unsigned bytes[$], input bit is_data, input bit is_ack,
+                               input int dest_qpn, input int psn);
+      if (src != 0 || !is_data || dest_qpn != receiver_qpn) return LINK_PASS;
+      seen[psn] = seen.exists(psn) ? seen[psn] + 1 : 1;
+      if (seen[psn] == 1 && ((psn - first) & 'hFFFFFF) < count) begin
+        held++;
+        return delay;
+      end
+      return LINK_PASS;
+    endfunction
+  endclass
+
   // DIRECTED TESTS
   class nv_tb_directed extends nv_tb_tests;
     bit axi_error_expected[2];
@@ -598,9 +620,53 @@ package nv_tb_directed_pkg;
         tb_error("queued_retx_refill: no resend was still queued when its original arrived");
     endtask
 
+    // RESEND DROPPED AT ISSUE
+    // Sixteen originals near the start of a long message are held back, so
+    // the SACKs of the packets behind them draw resends, which leave one a
+    // turn beside the message's new-data turns. The hold is swept until the
+    // cumulative ACK of the late originals passes a resend while the resend
+    // is still in the generator's table pipeline.
+    task test_retx_dropped_at_issue();
+      nv_tb_hold_filter filter = new;
+      nv_tb_qp qp;
+      int qpn_a = 6;
+      int qpn_b = 7;
+      int length = 128 * 1024;
+      int unsigned dropped;
+      int unsigned start_dropped;
+      int unsigned requests;
+      int rounds = 0;
+      host_cq_setup(0, 0, 10);
+      host_cq_setup(1, 0, 10);
+      open_pair(qpn_a, qpn_b, 10, 24'h030000, 24'h040000);
+      qp = model.find(0, qpn_a);
+      filter.receiver_qpn = qpn_b;
+      filter.count = 16;
+      set_filter(filter);
+      counter(0, "TX_RETX_DROPPED", start_dropped);
+      dropped = start_dropped;
+      for (int delay = 60; delay <= 600 && dropped == start_dropped; delay += 4) begin
+        recv(1, qpn_b, length);
+        repeat (200) @(tick);
+        filter.first = psn_add(qp.next_psn, 4);
+        filter.delay = delay;
+        send(0, qpn_a, length);
+        wait_qp_idle(0, qpn_a);
+        wait_qp_idle(1, qpn_b);
+        rounds++;
+        counter(0, "TX_RETX_DROPPED", dropped);
+      end
+      counter(0, "PP_RETX_REQ", requests);
+      $display("figure: retx_dropped_at_issue %0d rounds, %0d originals held, %0d resend requests, TX_RETX_DROPPED %0d",
+               rounds, filter.held, requests, dropped - start_dropped);
+      if (dropped == start_dropped) tb_error("retx_dropped_at_issue: no resend was dropped at issue");
+      wait_idle("retx_dropped_at_issue");
+    endtask
+
     virtual task run_test();
       case (test_name)
         "lost_last_ack":             test_lost_last_ack();
+        "retx_dropped_at_issue":     test_retx_dropped_at_issue();
         "single_loss_full_window":   test_single_loss_full_window();
         "retx_response":             test_retx_response("");
         "retx_response_backlog":     test_retx_response("backlog");

@@ -13,7 +13,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, and a filter hook with which a test drops, delays or holds chosen frames |
 | `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
-| `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, their link filters, and a monitor of each engine's RX stream and read addresses |
+| `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, a resend dropped at issue, their link filters, and a monitor of each engine's RX stream and read addresses |
 | `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, and events at every spacing |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
@@ -111,6 +111,8 @@ The corner cases are also counted per cycle into `nv_tb_corner_pkg`, and each co
 The replayed ACKs of `event_spacing` met a return of their QP 76 times with `ret_last` clear, and with it set once at 4,096 QPs and never at 256 QPs. A QP's events return once every 7 cycles there, and a return with `ret_last` set needs the next ACK's notice in exactly the cycle after the QP's queue ran empty. The `last` bin is reached in `timeout_ack_race` at 256 QPs, so `event_spacing` requires either bin.
 
 `timeout_ack_race` repeats its sweep around the deadline, up to four passes, until the expiry has met the emptying ACK, because the phase of the timer tick against the post changes from round to round. `timer_full_buffer` loses a further message, up to three, until an expiry has been taken without network room, because an entry freed by the pipeline gives room until the next credit is granted.
+
+`retx_dropped_at_issue` reaches `tx_retx_dropped`. Sixteen originals near the start of a 128 KB message are held back in the link, the SACKs of the packets behind them draw resends, and the hold grows by 4 cycles a round until `TX_RETX_DROPPED` steps, which needs the cumulative ACK of the late originals to pass a resend inside the generator's table pipeline. This took 34 rounds in the simulator, at 4,096 QPs and at 256, and 7 rounds in the Verilator build.
 
 A timer event that waits at a full buffer is not a cover point. The event buffer lets timer and host events use the reserve and has them wait only while no entry is free, and network events go first. The assertion `a_timer_waits_for_cause` of the cover module therefore requires a network event, a host event taken, or no free entry in every cycle where a timer event waits with the network room gone.
 

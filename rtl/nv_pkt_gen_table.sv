@@ -67,15 +67,12 @@ module nv_pkt_gen_table
 );
 
   localparam int unsigned NQ = CFG.num_qp;
-  localparam int unsigned FIRST_SHADOW = 3;
-  localparam int unsigned LAST_STAGE = 7;
   localparam int unsigned MASK_W = SACK_W;
   localparam int unsigned SHIFT_W = $clog2(MASK_W);
   localparam int unsigned HIGH_W = PSN_W - SHIFT_W;
   localparam int unsigned GROUP = 8;  // mask bits searched at once for the picked PSN
   localparam int unsigned GROUP_LOG = $clog2(GROUP);
   localparam int unsigned GROUPS = MASK_W / GROUP;
-  localparam int unsigned TURN_SHARE = 4;  // a waiting turn takes at least one cycle in four
 
   typedef logic [QW-1:0] qidx_t;
 
@@ -126,21 +123,6 @@ module nv_pkt_gen_table
     logic [HIGH_W-1:0]  una_carry;   // upper bits of una plus one
   } t2_t;
 
-  typedef struct packed {
-    nv_pg_op_e   kind;
-    qidx_t       qpn;
-    logic        issue;     // a chunk is expected from the locate datapath
-    logic        retx;
-    logic        probe;
-    logic        killed;    // a later OPEN or FLUSH of the QP passed T2
-    psn_t        psn;
-    nv_pg_ctl_t  ctl;       // una follows later writes
-    nv_pg_next_t next;      // follows every earlier T7 write
-    psn_t        open_psn;
-    logic        has_id;
-    read_id_t    read_id;
-  } shadow_t;
-
   // INIT SWEEP
   qidx_t sweep_addr;
 
@@ -161,8 +143,6 @@ module nv_pkt_gen_table
   t1_t                     t1;
   logic                    t2_valid;
   t2_t                     t2;
-  logic                    stage_valid      [FIRST_SHADOW:LAST_STAGE];
-  shadow_t                 stage            [FIRST_SHADOW:LAST_STAGE];
   nv_pg_lane_t [LANES-1:0] t2_lanes;
   nv_pg_pend_t             t2_pend;
 
@@ -182,82 +162,48 @@ module nv_pkt_gen_table
   qidx_t                   retx_ring_qpn;
   logic                    data_ring_valid;
   qidx_t                   data_ring_qpn;
-  logic                    data_ring_push;
 
   // T0 SELECT
-  nv_pg_op_e               instr_kind;
-  logic                    instr_table_op;
-  logic                    take_instr;
   logic                    t1_may_fast;
-  logic                    retx_spare_ok;
-  logic                    retx_pop_allowed;
-  logic                    turn_waiting;
-  logic                    turn_due;
-  logic        [      1:0] turn_wait;
   logic                    pop_retx;
   logic                    pop_data;
   logic                    t0_valid;
   nv_pg_op_e               t0_kind;
   qidx_t                   t0_qpn;
 
-  always_comb begin
-    instr_table_op = 1'b1;
-    instr_kind     = OPK_OPEN;
-    unique case (instr.op)
-      GI_OPEN:   instr_kind = OPK_OPEN;
-      GI_POST:   instr_kind = OPK_POST;
-      GI_UPDATE: instr_kind = OPK_UPDATE;
-      GI_PROBE:  instr_kind = OPK_PROBE;
-      GI_FLUSH:  instr_kind = OPK_FLUSH;
-      default:   instr_table_op = 1'b0;
-    endcase
-  end
-
-  // A resend pop leaves the first free spare to a POST, UPDATE or PROBE at T1, any of which
-  // issues a pending resend of its QP itself, so resends move while instructions fill T0.
-  assign t1_may_fast      = t1_valid &&
-      ((t1.kind == OPK_POST) || (t1.kind == OPK_UPDATE) || (t1.kind == OPK_PROBE));
-  assign retx_spare_ok = t1_may_fast ? (int'(retx_avail) >= 2) : (int'(retx_avail) >= 1);
-  assign retx_pop_allowed = pool_ok || retx_spare_ok;
-
-  // Turn share: a turn that has waited behind table instructions for three cycles takes T0 in
-  // the fourth, so one sending QP keeps its rate under an instruction every cycle.
-  assign turn_waiting = init_done &&
-      ((retx_ring_valid && retx_pop_allowed) || (data_ring_valid && pool_ok));
-  assign turn_due = turn_waiting && (turn_wait == 2'(TURN_SHARE - 1));
-
-  assign instr_ready = init_done && !(instr_table_op && turn_due) &&
-      ((instr.op != GI_ACK) || ack_push_ready);
-  assign ack_push_valid = instr_valid && init_done && (instr.op == GI_ACK);
-  assign ack_push = '{
-          qpn: instr.qpn,
-          psn: instr.psn_a,
-          high: instr.psn_b,
-          msn: instr.msn,
-          sack: instr.mask
-      };
-  assign take_instr = instr_valid && instr_ready && instr_table_op;
-
-  assign pop_retx = init_done && !take_instr && retx_ring_valid && retx_pop_allowed;
-  assign pop_data = init_done && !take_instr && !pop_retx && data_ring_valid && pool_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_wait <= '0;
-    end else if (pop_retx || pop_data || !turn_waiting) begin
-      turn_wait <= '0;
-    end else if (take_instr) begin
-      turn_wait <= turn_wait + 1'b1;
-    end
-  end
-
-  assign t0_valid = take_instr || pop_retx || pop_data;
-  assign t0_kind = take_instr ? instr_kind : (pop_retx ? OPK_RETX_TURN : OPK_DATA_TURN);
-  assign t0_qpn = take_instr ? qidx_t'(instr.qpn) : (pop_retx ? retx_ring_qpn : data_ring_qpn);
-
-  // Every turn holds a read ID from T0: a pool ID first, a resend spare when the pool is full.
-  assign pop_reserve = pop_retx || pop_data;
-  assign pop_id = pool_ok ? pool_id : (t1_may_fast ? retx_free_second : retx_free_first);
+  nv_pkt_gen_table_intake #(
+      .CFG    (CFG),
+      .instr_t(instr_t)
+  ) u_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .instr_valid     (instr_valid),
+      .instr_ready     (instr_ready),
+      .instr           (instr),
+      .ack_push_valid  (ack_push_valid),
+      .ack_push_ready  (ack_push_ready),
+      .ack_push        (ack_push),
+      .retx_ring_valid (retx_ring_valid),
+      .retx_ring_qpn   (retx_ring_qpn),
+      .data_ring_valid (data_ring_valid),
+      .data_ring_qpn   (data_ring_qpn),
+      .pool_ok         (pool_ok),
+      .pool_id         (pool_id),
+      .retx_avail      (retx_avail),
+      .retx_free_first (retx_free_first),
+      .retx_free_second(retx_free_second),
+      .pop_reserve     (pop_reserve),
+      .pop_id          (pop_id),
+      .t1_valid        (t1_valid),
+      .t1_kind         (t1.kind),
+      .t1_may_fast     (t1_may_fast),
+      .pop_retx        (pop_retx),
+      .pop_data        (pop_data),
+      .t0_valid        (t0_valid),
+      .t0_kind         (t0_kind),
+      .t0_qpn          (t0_qpn)
+  );
 
   // TABLES
   logic                    sweeping;
@@ -657,175 +603,57 @@ module nv_pkt_gen_table
       .out_data (retx_ring_qpn)
   );
 
-  // SHADOW STAGES T3 TO T7
-  // Each stage follows T7 writes of the next word, and the una, OPEN and FLUSH of later ops at T2.
-  shadow_t t3_in;
-
-  always_comb begin
-    t3_in.kind     = t2.kind;
-    t3_in.qpn      = t2.qpn;
-    t3_in.issue    = t2.data_issue || t2.pick;
-    t3_in.retx     = t2.pick;
-    t3_in.probe    = t2.pick_probe;
-    t3_in.killed   = 1'b0;
-    t3_in.psn      = t2_psn;
-    t3_in.ctl      = t2.ctl;
-    t3_in.next     = (t7_write && (t7_qpn == t2.qpn)) ? t7_next : t2.next;
-    t3_in.open_psn = t2.open_psn;
-    t3_in.has_id   = t2.has_id;
-    t3_in.read_id  = t2.read_id;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = FIRST_SHADOW; s <= LAST_STAGE; s++) begin
-        stage_valid[s] <= 1'b0;
-      end
-    end else begin
-      stage_valid[FIRST_SHADOW] <= t2_valid;
-      for (int s = FIRST_SHADOW + 1; s <= LAST_STAGE; s++) begin
-        stage_valid[s] <= stage_valid[s-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stage[FIRST_SHADOW] <= t3_in;
-    for (int s = FIRST_SHADOW + 1; s <= LAST_STAGE; s++) begin
-      stage[s] <= stage[s-1];
-      if (t2_valid && (t2.qpn == stage[s-1].qpn)) begin
-        stage[s].ctl.una <= t2.ctl.una;
-        if ((t2.kind == OPK_OPEN) || (t2.kind == OPK_FLUSH)) begin
-          stage[s].killed <= 1'b1;
-        end
-      end
-      if (t7_write && (t7_qpn == stage[s-1].qpn)) begin
-        stage[s].next <= t7_next;
-      end
-    end
-  end
-
-  // T7 COMMIT
-  shadow_t                 s7;
-  logic                    s7_valid;
-  logic                    s7_data;
-  logic                    data_ok;
-  logic                    retx_live;
-  logic                    retx_in_bounds;
-  logic                    retx_ok;
-  psn_t                    new_tx_next;
-  logic                    eligible;
-  logic      [ LINE_LOG:0] line_sum_low;
-  logic      [PKT_LEN_W:0] line_span;
-  line_cnt_t               lines_total;
-  line_cnt_t               lines_to_page;
-
-  assign s7 = stage[LAST_STAGE];
-  assign s7_valid = stage_valid[LAST_STAGE];
-  assign s7_data = s7_valid && (s7.kind == OPK_DATA_TURN);
-  assign data_ok = s7_data && s7.issue && !s7.killed && loc_found && (s7.psn == s7.next.tx_next);
-
-  assign retx_live = s7_valid && s7.retx && s7.issue && !s7.killed;
-  assign retx_in_bounds = loc_found && (s7.probe || !psn_lt(
-      s7.psn, s7.ctl.una
-  )) && psn_lt(
-      s7.psn, s7.next.tx_next
+  // T3 TO T7 AND COMMIT
+  nv_pkt_gen_table_commit #(
+      .CFG(CFG)
+  ) u_commit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .t2_valid        (t2_valid),
+      .t2_kind         (t2.kind),
+      .t2_qpn          (t2.qpn),
+      .t2_issue        (t2.data_issue || t2.pick),
+      .t2_retx         (t2.pick),
+      .t2_probe        (t2.pick_probe),
+      .t2_psn          (t2_psn),
+      .t2_ctl          (t2.ctl),
+      .t2_next         (t2.next),
+      .t2_open_psn     (t2.open_psn),
+      .t2_has_id       (t2.has_id),
+      .t2_read_id      (t2.read_id),
+      .loc_found       (loc_found),
+      .loc_msn         (loc_msn),
+      .loc_offset      (loc_offset),
+      .loc_msg_len     (loc_msg_len),
+      .loc_addr        (loc_addr),
+      .loc_npkts       (loc_npkts),
+      .loc_split       (loc_split),
+      .loc_bytes       (loc_bytes),
+      .t7_write        (t7_write),
+      .t7_qpn          (t7_qpn),
+      .t7_next         (t7_next),
+      .data_ring_valid (data_ring_valid),
+      .data_ring_qpn   (data_ring_qpn),
+      .pop_data        (pop_data),
+      .commit_valid    (commit_valid),
+      .commit          (commit),
+      .id_release      (id_release),
+      .id_release_slot (id_release_slot),
+      .flush_mark_valid(flush_mark_valid),
+      .flush_mark_qpn  (flush_mark_qpn),
+      .retx_dropped    (retx_dropped)
   );
-  assign retx_ok = retx_live && retx_in_bounds;
-  assign retx_dropped = retx_live && !retx_in_bounds;
-
-  always_comb begin
-    if (data_ok) begin
-      new_tx_next = s7.psn + psn_t'(loc_npkts);
-    end else if (s7.kind == OPK_OPEN) begin
-      new_tx_next = s7.open_psn;
-    end else begin
-      new_tx_next = s7.next.tx_next;
-    end
-  end
-
-  assign eligible = s7.ctl.enabled && !s7.killed && psn_lt(new_tx_next, s7.ctl.tx_limit);
-
-  // A data turn owns its ring entry. Any other op adds the QP only when it is off the ring.
-  always_comb begin
-    t7_write        = s7_valid;
-    t7_qpn          = s7.qpn;
-    t7_next.tx_next = new_tx_next;
-    if (s7_data) begin
-      t7_next.on_ring = eligible;
-      data_ring_push  = eligible;
-    end else begin
-      data_ring_push  = s7_valid && !s7.next.on_ring && eligible;
-      t7_next.on_ring = s7.next.on_ring || data_ring_push;
-    end
-  end
-
-  nv_pkt_gen_ramq #(
-      .T       (qidx_t),
-      .DEPTH   (NQ),
-      .LATE_POP(1'b1)
-  ) u_data_ring (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (data_ring_push),
-      .in_data  (s7.qpn),
-      .out_valid(data_ring_valid),
-      .out_ready(pop_data),
-      .out_data (data_ring_qpn)
-  );
-
-  // Chunk lines
-  assign line_sum_low     = {1'b0, loc_addr[LINE_LOG-1:0]} + (LINE_LOG + 1)'(LINE_BYTES - 1);
-  assign line_span        = (PKT_LEN_W + 1)'(loc_bytes) + (PKT_LEN_W + 1)'(line_sum_low);
-  assign lines_total      = (loc_bytes == '0) ? '0 : line_cnt_t'(line_span >> LINE_LOG);
-  assign lines_to_page    = line_cnt_t'(PAGE_LINES) - line_cnt_t'(loc_addr[PAGE_LOG-1:LINE_LOG]);
-
-  assign commit_valid     = data_ok || retx_ok;
-  assign commit.retx      = !data_ok;
-  assign commit.id        = s7.read_id;
-  assign commit.qpn       = qpn_t'(s7.qpn);
-  assign commit.psn       = s7.psn;
-  assign commit.msn       = loc_msn;
-  assign commit.offset    = loc_offset;
-  assign commit.msg_len   = loc_msg_len;
-  assign commit.mtu_log   = s7.ctl.mtu_log;
-  assign commit.npkts     = loc_npkts;
-  assign commit.align     = loc_addr[LINE_LOG-1:0];
-  assign commit.line_addr = loc_addr[ADDR_W-1:LINE_LOG];
-  assign commit.split     = loc_split;
-  assign commit.lines1    = loc_split ? lines_to_page : lines_total;
-  assign commit.lines     = lines_total;
-
-  assign id_release       = s7_valid && s7.has_id && !commit_valid;
-  assign id_release_slot  = s7.read_id;
-  assign flush_mark_valid = s7_valid && (s7.kind == OPK_FLUSH);
-  assign flush_mark_qpn   = qpn_t'(s7.qpn);
 
 `ifndef SYNTHESIS
-  a_instr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    instr_valid && !instr_ready |=> instr_valid && $stable(
-      instr
-  ));
-  a_instr_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    instr_valid && instr_ready |-> instr_table_op || (instr.op == GI_ACK));
-  a_instr_qpn_range :
-  assert property (@(posedge clk) disable iff (!rst_n) instr_valid |-> (32'(instr.qpn) < NQ));
   a_retx_turn_owns_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
     t1_valid && (t1.kind == OPK_RETX_TURN) |-> f_pend.on_ring);
   a_data_turn_owns_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
     t1_valid && (t1.kind == OPK_DATA_TURN) |-> f_next.on_ring);
-  a_data_lane_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s7_data && s7.issue && !s7.killed && (s7.psn == s7.next.tx_next) |-> loc_found);
   a_one_fast_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
     retx_reserve_fast && pop_reserve |-> (retx_fast_slot != pop_id));
-  a_turn_has_id :
-  assert property (@(posedge clk) disable iff (!rst_n) (retx_live || s7_data) |-> s7.has_id);
   a_fast_spare :
   assert property (@(posedge clk) disable iff (!rst_n)
     retx_reserve_fast |-> (int'(retx_avail) >= 1));

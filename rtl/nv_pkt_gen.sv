@@ -59,7 +59,8 @@ module nv_pkt_gen
     input  logic     fence_req,
     output logic     fence_done,
 
-    output nv_cnt_vec_t cnt_inc
+    output nv_cnt_vec_t cnt_inc,
+    output logic        cnt_not_ready_drop
 );
 
   localparam int unsigned QW = $clog2(CFG.num_qp);
@@ -111,6 +112,7 @@ module nv_pkt_gen
   nv_pg_ack_t                    ack_push;
   logic         [       NID-1:0] chunk_done;
   logic         [       NID-1:0] chunk_err;
+  logic         [       NID-1:0] chunk_stop;
   logic                          data_free;
   read_id_t                      data_free_id;
   logic                          retx_free;
@@ -242,6 +244,7 @@ module nv_pkt_gen
       .stg_wdata        (stg_wdata),
       .chunk_done       (chunk_done),
       .chunk_err        (chunk_err),
+      .chunk_stop       (chunk_stop),
       .data_free        (data_free),
       .data_free_id     (data_free_id),
       .retx_free        (retx_free),
@@ -284,12 +287,15 @@ module nv_pkt_gen
       .commit_line   (commit_line),
       .chunk_done    (chunk_done),
       .chunk_err     (chunk_err),
+      .chunk_stop    (chunk_stop),
       .data_free     (data_free),
       .data_free_id  (data_free_id),
       .retx_free     (retx_free),
       .retx_free_id  (retx_free_id),
       .pkt_start     (pkt_start),
       .pkt_sent      (pkt_sent),
+      .stop_valid    (flush_mark_valid),
+      .stop_qpn      (flush_mark_qpn),
       .stg_re        (stg_re),
       .stg_raddr     (stg_raddr),
       .stg_rdata     (stg_rdata),
@@ -300,7 +306,8 @@ module nv_pkt_gen
       .tx_tlast      (tx_tlast),
       .cnt_data      (cnt_data),
       .cnt_retx      (cnt_retx),
-      .cnt_ack       (cnt_ack)
+      .cnt_ack       (cnt_ack),
+      .cnt_not_ready (cnt_not_ready_drop)
   );
 
   // COUNTER EVENTS

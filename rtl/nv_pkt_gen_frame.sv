@@ -31,12 +31,17 @@ module nv_pkt_gen_frame
     input  stg_addr_t              commit_line,
     input  logic         [NID-1:0] chunk_done,
     input  logic         [NID-1:0] chunk_err,
+    input  logic         [NID-1:0] chunk_stop,
     output logic                   data_free,
     output read_id_t               data_free_id,
     output logic                   retx_free,
     output read_id_t               retx_free_id,
     output logic                   pkt_start,
     output logic                   pkt_sent,
+
+    // QP that stops now
+    input logic stop_valid,
+    input qpn_t stop_qpn,
 
     // Staging reads
     output logic                   stg_re,
@@ -53,21 +58,14 @@ module nv_pkt_gen_frame
     // Counter events
     output logic cnt_data,
     output logic cnt_retx,
-    output logic cnt_ack
+    output logic cnt_ack,
+    output logic cnt_not_ready
 );
 
   localparam int unsigned QW = $clog2(CFG.num_qp);
   localparam int unsigned ACK_DEPTH = 8;
-  localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned HDR_W = 8 * ACK_FRAME_BYTES;
   localparam int unsigned AGE_READY = 2;
-
-  typedef struct packed {
-    logic [DATA_W-1:0] data;
-    logic [KEEP_W-1:0] keep;
-    logic              last;
-    nv_pg_kind_e       kind;
-  } out_beat_t;
 
   // Header fields that follow the first beat of a packet
   typedef struct packed {
@@ -95,27 +93,33 @@ module nv_pkt_gen_frame
 
   // ACK QUEUE
   logic       ack_valid;
+  logic       ack_stop;
+  logic       ack_live;
   nv_pg_ack_t ack_head;
   logic       ack_take;
+  logic       ack_drop;
+  logic       frame_drop;  // a taken frame dropped at the output
   nv_pg_pkt_t ack_pkt;
 
-  // The level of the queue is not needed.
-  /* verilator lint_off PINCONNECTEMPTY */
-  nv_fifo #(
+  nv_pkt_gen_stopq #(
       .T    (nv_pg_ack_t),
       .DEPTH(ACK_DEPTH)
   ) u_ack_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ack_push_valid),
-      .in_ready (ack_push_ready),
-      .in_data  (ack_push),
-      .out_valid(ack_valid),
-      .out_ready(ack_take),
-      .out_data (ack_head),
-      .count    ()
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (ack_push_valid),
+      .in_ready  (ack_push_ready),
+      .in_qpn    (ack_push.qpn),
+      .in_data   (ack_push),
+      .out_valid (ack_valid),
+      .out_ready (ack_take || ack_drop),
+      .out_data  (ack_head),
+      .out_stop  (ack_stop),
+      .stop_valid(stop_valid),
+      .stop_qpn  (stop_qpn)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ack_live = ack_valid && !ack_stop;
 
   always_comb begin
     ack_pkt            = '0;
@@ -142,6 +146,9 @@ module nv_pkt_gen_frame
   logic              data_ready;
   logic              data_take;
   logic              data_skip;
+  logic              data_drop;
+  logic              data_drop_last;
+  logic              data_drop_free;
   nv_pg_desc_t       desc_in;
 
   assign desc_in.chunk     = commit;
@@ -177,10 +184,13 @@ module nv_pkt_gen_frame
   logic              retx_ready;
   logic              retx_take;
   logic              retx_skip;
+  logic              retx_drop;
   logic              retx_done;
   logic              retx_err;
+  logic              retx_stop;
   logic              data_done;
   logic              data_err;
+  logic              data_stop;
 
   nv_pkt_gen_ramq #(
       .T    (nv_pg_desc_t),
@@ -219,6 +229,7 @@ module nv_pkt_gen_frame
   logic                      em_frees_data;
   logic                      em_frees_retx;
   logic                      em_holds_data_free;
+  logic                      em_holds_head;
   stg_addr_t                 line_sum;
   nv_pg_pkt_t                next_pkt;
 
@@ -238,26 +249,32 @@ module nv_pkt_gen_frame
   always_comb begin
     data_done = 1'b0;
     data_err  = 1'b0;
+    data_stop = 1'b0;
     retx_done = 1'b0;
     retx_err  = 1'b0;
+    retx_stop = 1'b0;
     for (int idx = 0; idx < NID; idx++) begin
       if (cursor_id == read_id_t'(idx)) begin
         data_done = chunk_done[idx];
         data_err  = chunk_err[idx];
+        data_stop = chunk_stop[idx];
       end
       if (retx_cursor == read_id_t'(idx)) begin
         retx_done = chunk_done[idx];
         retx_err  = chunk_err[idx];
+        retx_stop = chunk_stop[idx];
       end
     end
   end
 
-  assign ack_take = en && boundary && ack_valid;
-  assign retx_ready = retx_valid && (retx_age == 2'(AGE_READY)) && retx_done && !retx_err;
-  assign data_ready = desc_valid && (data_age == 2'(AGE_READY)) && data_done && !data_err;
-  assign retx_take = en && boundary && !ack_valid && retx_ready;
-  assign data_take = en && boundary && !ack_valid && !retx_ready && data_ready;
-  assign next_pkt = ack_valid ? ack_pkt : (retx_ready ? retx_pkt : data_pkt);
+  assign ack_take = en && boundary && ack_live;
+  assign retx_ready = retx_valid && (retx_age == 2'(AGE_READY)) && retx_done && !retx_err &&
+      !retx_stop;
+  assign data_ready = desc_valid && (data_age == 2'(AGE_READY)) && data_done && !data_err &&
+      !data_stop;
+  assign retx_take = en && boundary && !ack_live && retx_ready;
+  assign data_take = en && boundary && !ack_live && !retx_ready && data_ready;
+  assign next_pkt = ack_live ? ack_pkt : (retx_ready ? retx_pkt : data_pkt);
 
   assign em_frees_data = en && f0_last && em.free_chunk && (em.kind == PK_DATA);
   assign em_frees_retx = en && f0_last && em.free_chunk && (em.kind == PK_RETX);
@@ -267,12 +284,26 @@ module nv_pkt_gen_frame
   assign data_skip = desc_valid && (data_age != '0) && data_done && data_err && !em_holds_data_free;
   assign retx_skip = retx_valid && (retx_age != '0) && retx_done && retx_err && !em_frees_retx;
 
-  assign desc_pop = data_skip || (data_take && data_pkt.free_chunk);
-  assign retx_pop = retx_skip || retx_take;
-  assign data_free = em_frees_data || data_skip;
-  assign data_free_id = data_skip ? cursor_id : em.id;
-  assign retx_free = em_frees_retx || retx_skip;
-  assign retx_free_id = retx_skip ? retx_cursor : em.id;
+  // STOPPED QPS
+  // Packets of a stopped QP leave their queues unsent, one a cycle, each counted once. A frame
+  // already taken is dropped at the output instead, which goes first. A data chunk is given up
+  // only once the emitter holds none of its packets and frees no other chunk.
+  assign em_holds_head = em_active && (em.kind == PK_DATA) && (em.free_chunk || (em.id == cursor_id));
+  assign ack_drop = ack_valid && ack_stop && !frame_drop;
+  assign retx_drop = retx_valid && (retx_age != '0) && retx_done && !retx_err && retx_stop &&
+      !em_frees_retx && !frame_drop && !ack_drop;
+  assign data_drop_last = (cursor_index == desc_head.chunk.npkts - 1'b1);
+  assign data_drop = desc_valid && (data_age != '0) && data_done && !data_err && data_stop &&
+      !(data_drop_last && em_holds_head) && !frame_drop && !ack_drop && !retx_drop;
+  assign data_drop_free = data_drop && data_drop_last;
+  assign cnt_not_ready = frame_drop || ack_drop || retx_drop || data_drop;
+
+  assign desc_pop = data_skip || (data_take && data_pkt.free_chunk) || data_drop_free;
+  assign retx_pop = retx_skip || retx_take || retx_drop;
+  assign data_free = em_frees_data || data_skip || data_drop_free;
+  assign data_free_id = (data_skip || data_drop_free) ? cursor_id : em.id;
+  assign retx_free = em_frees_retx || retx_skip || retx_drop;
+  assign retx_free_id = (retx_skip || retx_drop) ? retx_cursor : em.id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +332,7 @@ module nv_pkt_gen_frame
 
       if (desc_pop) begin
         cursor_index <= '0;
-      end else if (data_take) begin
+      end else if (data_take || data_drop) begin
         cursor_index <= cursor_index + 1'b1;
       end
 
@@ -445,10 +476,8 @@ module nv_pkt_gen_frame
   logic        [DATA_W-1:0] merged;
   logic        [KEEP_W-1:0] keep;
   int                       header_bytes;
-  out_beat_t                out_in;
+  nv_pg_beat_t              out_in;
   logic                     out_push;
-  logic                     out_valid;
-  out_beat_t                out_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,59 +566,54 @@ module nv_pkt_gen_frame
   end
 
   // OUTPUT
-  assign out_in.data = merged;
-  assign out_in.keep = keep;
-  assign out_in.last = f3.last;
-  assign out_in.kind = f3_hdr.kind;
-  assign out_push    = en && f3_valid && f3.emit;
+  assign out_in.data  = merged;
+  assign out_in.keep  = keep;
+  assign out_in.first = f3.first;
+  assign out_in.last  = f3.last;
+  assign out_in.kind  = f3_hdr.kind;
+  assign out_push     = en && f3_valid && f3.emit;
+  assign pkt_start    = ack_take || retx_take || data_take;
 
-  // The level of the output buffer is not needed.
-  /* verilator lint_off PINCONNECTEMPTY */
-  nv_fifo #(
-      .T    (out_beat_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (en),
-      .in_data  (out_in),
-      .out_valid(out_valid),
-      .out_ready(tx_tready),
-      .out_data (out_head),
-      .count    ()
+  nv_pkt_gen_out u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(pkt_start),
+      .start_qpn  (next_pkt.qpn),
+      .beat_valid (out_push),
+      .beat_ready (en),
+      .beat       (out_in),
+      .stop_valid (stop_valid),
+      .stop_qpn   (stop_qpn),
+      .tx_tvalid  (tx_tvalid),
+      .tx_tready  (tx_tready),
+      .tx_tdata   (tx_tdata),
+      .tx_tkeep   (tx_tkeep),
+      .tx_tlast   (tx_tlast),
+      .frame_done (pkt_sent),
+      .frame_drop (frame_drop),
+      .cnt_data   (cnt_data),
+      .cnt_retx   (cnt_retx),
+      .cnt_ack    (cnt_ack)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign tx_tvalid = out_valid;
-  assign tx_tdata  = out_head.data;
-  assign tx_tkeep  = out_head.keep;
-  assign tx_tlast  = out_head.last;
-
-  assign pkt_start = ack_take || retx_take || data_take;
-  assign pkt_sent  = tx_tvalid && tx_tready && tx_tlast;
-
-  assign cnt_data  = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_DATA);
-  assign cnt_retx  = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_RETX);
-  assign cnt_ack   = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_ACK);
 
 `ifndef SYNTHESIS
-  a_tx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
-      tx_tdata
-  ) && $stable(
-      tx_tkeep
-  ) && $stable(
-      tx_tlast
-  ));
   a_tkeep_run :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_tvalid |-> ((tx_tkeep & (tx_tkeep + 1'b1)) == '0) && tx_tkeep[0]);
   a_tkeep_full :
   assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tlast |-> (tx_tkeep == '1));
   a_single_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(em_frees_data && data_skip));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {em_frees_data, data_skip, data_drop_free}
+  ) && $onehot0(
+      {em_frees_retx, retx_skip, retx_drop}
+  ));
+  a_single_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {frame_drop, ack_drop, retx_drop, data_drop}
+  ));
+  a_resend_one_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) retx_valid |-> (retx_head.chunk.npkts == npkt_t'(1)));
   a_skip_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) data_skip |-> !em_holds_data_free);
   a_beats_range :

@@ -136,4 +136,13 @@ package nv_pkt_gen_pkg;
     sack_t               sack;
   } nv_pg_pkt_t;
 
+  // BEAT TO THE TRANSMIT STREAM
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              first;
+    logic              last;
+    nv_pg_kind_e       kind;
+  } nv_pg_beat_t;
+
 endpackage

@@ -60,6 +60,7 @@ module nv_pkt_gen_read
     // Chunk state for the framer
     output logic     [NID-1:0] chunk_done,
     output logic     [NID-1:0] chunk_err,
+    output logic     [NID-1:0] chunk_stop,
     input  logic               data_free,
     input  read_id_t           data_free_id,
     input  logic               retx_free,
@@ -278,6 +279,8 @@ module nv_pkt_gen_read
   logic [NID-1:0] err_next;
   logic [NID-1:0] err_seen_next;
   logic [NID-1:0] fenced_next;
+  logic [NID-1:0] stop_next;
+  logic [NID-1:0] flush_match;
 
   always_comb begin
     busy_next     = (id_busy | committing) & ~freed;
@@ -285,6 +288,10 @@ module nv_pkt_gen_read
     err_next      = chunk_err & ~freed;
     err_seen_next = id_err_seen;
     fenced_next   = id_fenced & ~freed;
+    stop_next     = chunk_stop & ~freed;
+    if (flush_mark_valid) begin
+      stop_next = (chunk_stop | flush_match) & ~freed;
+    end
     if (fence_req) begin
       fenced_next = (id_fenced | id_busy | committing) & ~freed;
     end
@@ -299,6 +306,7 @@ module nv_pkt_gen_read
       done_next[commit_idx]     = (commit.lines == '0);
       err_next[commit_idx]      = 1'b0;
       err_seen_next[commit_idx] = 1'b0;
+      stop_next[commit_idx]     = 1'b0;
     end
   end
 
@@ -309,6 +317,7 @@ module nv_pkt_gen_read
       chunk_err   <= '0;
       id_err_seen <= '0;
       id_fenced   <= '0;
+      chunk_stop  <= '0;
       for (int idx = 0; idx < NID; idx++) begin
         id_count[idx] <= '0;
         id_lines[idx] <= '0;
@@ -319,6 +328,7 @@ module nv_pkt_gen_read
       chunk_err   <= err_next;
       id_err_seen <= err_seen_next;
       id_fenced   <= fenced_next;
+      chunk_stop  <= stop_next;
       if (r_take) begin
         id_count[r_idx] <= r_count + 1'b1;
       end
@@ -509,7 +519,6 @@ module nv_pkt_gen_read
   logic [      NID-1:0] flush_wait   [FLUSH_DEPTH];
   logic [ FLUSH_AW-1:0] flush_head;
   logic [ FLUSH_AW-1:0] flush_tail;
-  logic [      NID-1:0] flush_match;
   logic                 flush_drain;
   logic                 flush_pop;
   logic [PKT_CNT_W-1:0] pkts_started;

@@ -29,6 +29,8 @@ rtl/nv_pipeline_s2.sv
 rtl/nv_pipeline_s3.sv
 rtl/nv_pkt_gen.sv
 rtl/nv_pkt_gen_frame.sv
+rtl/nv_pkt_gen_out.sv
+rtl/nv_pkt_gen_stopq.sv
 rtl/nv_pkt_gen_locate.sv
 rtl/nv_pkt_gen_ramq.sv
 rtl/nv_pkt_gen_read.sv

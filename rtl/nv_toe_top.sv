@@ -86,6 +86,10 @@ module nv_toe_top
   nv_cnt_vec_t evb_cnt;
   nv_cnt_vec_t pipe_cnt;
   nv_cnt_vec_t gen_cnt;
+  // Frames of a QP no longer ready dropped by the generator, for TX_NOT_READY
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        gen_not_ready_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
   nv_cnt_vec_t unit_cnt;
 
   assign unit_cnt = parser_cnt | pl_cnt | evb_cnt | pipe_cnt | gen_cnt;
@@ -361,40 +365,41 @@ module nv_toe_top
   nv_pkt_gen #(
       .CFG(CFG)
   ) u_pkt_gen (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .csr             (csr),
-      .init_done       (gen_init_done),
-      .instr_valid     (gen_instr_valid),
-      .instr_ready     (gen_instr_ready),
-      .instr           (gen_instr),
-      .sq_fill_valid   (sq_fill_valid),
-      .sq_fill         (sq_fill),
-      .tmpl_wr_valid   (tmpl_wr_valid),
-      .tmpl_wr         (tmpl_wr),
-      .txn_rd_valid    (txn_rd_valid),
-      .txn_rd_qpn      (txn_rd_qpn),
-      .txn_rd_psn      (txn_rd_psn),
-      .held_qpn        (gen_held_qpn),
-      .held            (gen_held),
-      .ar_valid        (gen_ar_valid),
-      .ar_ready        (gen_ar_ready),
-      .ar              (gen_ar),
-      .r_valid         (gen_r_valid),
-      .r_ready         (gen_r_ready),
-      .r               (gen_r),
-      .tx_tvalid       (tx_tvalid),
-      .tx_tready       (tx_tready),
-      .tx_tdata        (tx_tdata),
-      .tx_tkeep        (tx_tkeep),
-      .tx_tlast        (tx_tlast),
-      .flush_done_valid(flush_done_valid),
-      .flush_done_qpn  (flush_done_qpn),
-      .dma_err_valid   (gen_dma_err_valid),
-      .dma_err         (gen_dma_err),
-      .fence_req       (fence_req),
-      .fence_done      (gen_fence_done),
-      .cnt_inc         (gen_cnt)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr               (csr),
+      .init_done         (gen_init_done),
+      .instr_valid       (gen_instr_valid),
+      .instr_ready       (gen_instr_ready),
+      .instr             (gen_instr),
+      .sq_fill_valid     (sq_fill_valid),
+      .sq_fill           (sq_fill),
+      .tmpl_wr_valid     (tmpl_wr_valid),
+      .tmpl_wr           (tmpl_wr),
+      .txn_rd_valid      (txn_rd_valid),
+      .txn_rd_qpn        (txn_rd_qpn),
+      .txn_rd_psn        (txn_rd_psn),
+      .held_qpn          (gen_held_qpn),
+      .held              (gen_held),
+      .ar_valid          (gen_ar_valid),
+      .ar_ready          (gen_ar_ready),
+      .ar                (gen_ar),
+      .r_valid           (gen_r_valid),
+      .r_ready           (gen_r_ready),
+      .r                 (gen_r),
+      .tx_tvalid         (tx_tvalid),
+      .tx_tready         (tx_tready),
+      .tx_tdata          (tx_tdata),
+      .tx_tkeep          (tx_tkeep),
+      .tx_tlast          (tx_tlast),
+      .flush_done_valid  (flush_done_valid),
+      .flush_done_qpn    (flush_done_qpn),
+      .dma_err_valid     (gen_dma_err_valid),
+      .dma_err           (gen_dma_err),
+      .fence_req         (fence_req),
+      .fence_done        (gen_fence_done),
+      .cnt_inc           (gen_cnt),
+      .cnt_not_ready_drop(gen_not_ready_drop)
   );
 
   // HOST INTERFACE

@@ -15,5 +15,7 @@ rtl/nv_pkt_gen_read.sv
 rtl/nv_pkt_gen_setup.sv
 rtl/nv_pkt_gen_rotate.sv
 rtl/nv_pkt_gen_frame.sv
+rtl/nv_pkt_gen_out.sv
+rtl/nv_pkt_gen_stopq.sv
 rtl/nv_pkt_gen.sv
 dv/unit/pktgen/tb_pktgen.sv

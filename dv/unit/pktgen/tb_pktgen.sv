@@ -17,6 +17,7 @@ module tb_pktgen;
   localparam real WIRE_OVERHEAD = 24.0;  // preamble, FCS and gap per frame
   localparam real LINE_RATE_GBPS = 200.0;
   localparam real TABLE_RATE_MIN = 0.75;  // table instructions taken a cycle while turns wait
+  localparam longint STOP_CYCLES = 8;  // GI_FLUSH taken to the first cycle its QP's frames stop
 
   typedef logic [7:0] bytes_t[$];
 
@@ -34,6 +35,7 @@ module tb_pktgen;
     int unsigned high;
     int unsigned msn;
     logic [63:0] sack;
+    bit          may_drop;  // its QP was flushed after the ACK was queued
   } ack_t;
 
   typedef struct {
@@ -79,6 +81,7 @@ module tb_pktgen;
   logic                       fence_req;
   logic                       fence_done;
   nv_cnt_vec_t                cnt_inc;
+  logic                       cnt_not_ready_drop;
 
   always #1 clk = !clk;
 
@@ -118,7 +121,8 @@ module tb_pktgen;
       .dma_err         (dma_err),
       .fence_req       (fence_req),
       .fence_done      (fence_done),
-      .cnt_inc         (cnt_inc)
+      .cnt_inc           (cnt_inc),
+      .cnt_not_ready_drop(cnt_not_ready_drop)
   );
 
   // CYCLE COUNT AND WATCHDOG
@@ -194,6 +198,17 @@ module tb_pktgen;
   longint             seen_drop = 0;
   longint             dma_err_count  [MAXQ];
   int                 errors = 0;
+
+  // Frames of a flushed QP dropped before their first beat. Its packets committed to the framer
+  // and not seen on the wire are counted at flush_done, less those of a failed read, and its
+  // queued ACKs that never leave are counted as they are given up.
+  longint             q_committed    [MAXQ];
+  longint             q_sent         [MAXQ];
+  longint             q_err_pkts     [MAXQ];
+  longint             q_flush_ticket [MAXQ];
+  longint             q_wire         [MAXQ];  // frames of every kind on the wire
+  longint             model_not_ready = 0;
+  longint             seen_not_ready = 0;
 
   function automatic longint unsigned rkey(input int idx, input int unsigned psn);
     return (longint'(idx) << 32) | longint'(psn);
@@ -355,6 +370,10 @@ module tb_pktgen;
         errors++;
         return;
       end
+      while ((ack_exp.size() > 1) && ack_exp[0].may_drop && (ack_exp[0].qpn != qpn)) begin
+        void'(ack_exp.pop_front());
+        model_not_ready++;
+      end
       a = ack_exp.pop_front();
       if (a.qpn != qpn) begin
         $error("ACK frame for QP %0d, expected QP %0d", qpn, a.qpn);
@@ -392,6 +411,7 @@ module tb_pktgen;
       errors++;
       return;
     end
+    q_sent[idx]++;
     data_frame(idx, psn, want);
     compare(what, f, want);
   endfunction
@@ -690,6 +710,7 @@ module tb_pktgen;
     a.high = $urandom() & PSN_MASK;
     a.msn  = $urandom() & 32'hFFFF;
     a.sack = {$urandom(), $urandom()};
+    a.may_drop = 1'b0;
     ack_exp.push_back(a);
     x       = blank(GI_ACK, idx);
     x.psn_a = psn_t'(a.psn);
@@ -701,7 +722,11 @@ module tb_pktgen;
 
   task automatic flush(input int idx);
     q_flushing[idx] = 1'b1;
-    send(blank(GI_FLUSH, idx));
+    foreach (ack_exp[i]) begin
+      if (ack_exp[i].qpn == q_qpn[idx]) ack_exp[i].may_drop = 1'b1;
+    end
+    q_flush_ticket[idx] = post_instr(blank(GI_FLUSH, idx));
+    if (!hold_back || ($urandom_range(0, 3) == 0)) wait_item(q_flush_ticket[idx]);
   endtask
 
   task automatic random_post(input int idx);
@@ -769,6 +794,7 @@ module tb_pktgen;
   int     ar_pct = 80;
   int     r_pct = 85;
   int     tready_pct = 80;
+  bit     tx_pause = 1'b0;
   int     cur_id;
   int     outstanding_ars = 0;
   longint last_retx_ar = -1;
@@ -882,12 +908,40 @@ module tb_pktgen;
   longint tx_bytes = 0;
   longint tx_frames = 0;
 
+  // First cycle the beat at the stream head was offered
+  longint offer_cycle = 0;
+  bit     offer_open = 1'b0;
+
+  // First beat of a frame taken: no frame of a flushed QP is offered from STOP_CYCLES after its
+  // GI_FLUSH was taken.
+  function automatic void first_beat();
+    int unsigned qpn;
+    qpn = {tx_tdata[8*34+:8], tx_tdata[8*35+:8]} - 16'hC000;
+    if (qidx_of.exists(qpn)) begin
+      int     idx;
+      longint ticket;
+      idx    = qidx_of[qpn];
+      ticket = q_flush_ticket[idx];
+      q_wire[idx]++;
+      if (q_flushing[idx] && (items_done > ticket) &&
+          (offer_cycle >= accept_cycle[ticket] + STOP_CYCLES)) begin
+        $error("frame of QP %0d offered %0d cycles after its GI_FLUSH was taken", qpn,
+               offer_cycle - accept_cycle[ticket]);
+        errors++;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       tx_tready <= 1'b0;
       frame_buf.delete();
+      offer_open = 1'b0;
     end else begin
+      if (tx_tvalid && !offer_open) offer_cycle = cycle;
+      offer_open = tx_tvalid && !tx_tready;
       if (tx_tvalid && tx_tready) begin
+        if (frame_buf.size() == 0) first_beat();
         for (int b = 0; b < 128; b++) begin
           if (tx_tkeep[b]) frame_buf.push_back(tx_tdata[8*b+:8]);
         end
@@ -898,7 +952,7 @@ module tb_pktgen;
           frame_buf.delete();
         end
       end
-      tx_tready <= ($urandom_range(0, 99) < tready_pct);
+      tx_tready <= !tx_pause && ($urandom_range(0, 99) < tready_pct);
     end
   end
 
@@ -923,6 +977,9 @@ module tb_pktgen;
         if (dut.commit.lines == 0) st_zero++;
       end
       if (dut.retx_reserve_fast) st_fast++;
+      if (dut.commit_valid && qidx_of.exists(int'(dut.commit.qpn))) begin
+        q_committed[qidx_of[int'(dut.commit.qpn)]] += dut.commit.npkts;
+      end
       if (flush_done_valid) st_flush++;
       if (instr_valid && !instr_ready) st_ack_full++;
       if (instr_valid && instr_ready) begin
@@ -940,6 +997,7 @@ module tb_pktgen;
       seen_retx += cnt_inc[CNT_TX_RETX_PKTS];
       seen_ack += cnt_inc[CNT_TX_ACK_PKTS];
       seen_drop += cnt_inc[CNT_TX_RETX_DROPPED];
+      seen_not_ready += cnt_not_ready_drop;
       if (cnt_inc[CNT_HI_AXI_ERROR] != dma_err_valid) begin
         $error("AXI error count differs from the DMA error report");
         errors++;
@@ -964,6 +1022,16 @@ module tb_pktgen;
           q_probe_out[idx] = 1'b0;
           q_flushing[idx]  = 1'b0;
           q_open[idx]      = 1'b0;
+          model_not_ready += q_committed[idx] - q_sent[idx] - q_err_pkts[idx];
+          q_committed[idx] = 0;
+          q_sent[idx]      = 0;
+          q_err_pkts[idx]  = 0;
+          for (int i = ack_exp.size() - 1; i >= 0; i--) begin
+            if (ack_exp[i].qpn == q_qpn[idx]) begin
+              ack_exp.delete(i);
+              model_not_ready++;
+            end
+          end
         end
       end
       if (dma_err_valid) begin
@@ -1155,6 +1223,7 @@ module tb_pktgen;
     post(idx, 3 * 4096, addr);
     q_skip_lo[idx] = padd(psn0, 4);
     q_skip_n[idx]  = 4;
+    q_err_pkts[idx] = 4;
     while (outstanding_ars == 0) @(posedge clk);
     begin
       item_t  it;
@@ -1251,6 +1320,107 @@ module tb_pktgen;
     end
     flush(idx);
     while (q_flushing[idx] && (cycle - start < 10000)) @(posedge clk);
+  endtask
+
+  // Frames of two QPs staged behind a MAC pause, then one QP flushed before the pause ends:
+  // none of its frames starts and each is counted once, while the other QP's frames leave in
+  // order. With head_flushed set, the flushed QP's ACK frame is on the stream at the flush and
+  // leaves, because an offered beat stays until it is taken.
+  task automatic phase_stop(input bit head_flushed);
+    int     a_idx;
+    int     b_idx;
+    int     a_data;
+    int     a_acks;
+    longint start;
+    longint seen0;
+    longint wire0;
+    longint dropped;
+    a_idx      = 2;
+    b_idx      = 3;
+    lat_min    = 8;
+    lat_max    = 60;
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    close_qp(a_idx);
+    close_qp(b_idx);
+    open_qp(a_idx, $urandom() & PSN_MASK, 10);
+    open_qp(b_idx, $urandom() & PSN_MASK, 9);
+    idle(50);
+    tx_pause = 1'b1;
+    idle(4);
+    seen0  = seen_not_ready;
+    wire0  = q_wire[a_idx];
+    a_data = 0;
+    a_acks = 0;
+
+    // The first ACK takes the stream head, the rest wait in the framer and the ACK queue.
+    if (head_flushed) begin
+      ack(a_idx);
+      a_acks++;
+    end else begin
+      ack(b_idx);
+    end
+    idle(10);
+    for (int m = 0; m < 3; m++) begin
+      post(a_idx, 1500 + m * 1000, (64'(a_idx + 1) << 36) + 64'(m) * 64'h1_0000);
+      a_data += npkts_of(a_idx, 1500 + m * 1000);
+      post(b_idx, 700 + m * 600, (64'(b_idx + 1) << 36) + 64'(m) * 64'h1_0000 + 64'h80);
+    end
+    for (int i = 0; i < 6; i++) begin
+      if (i % 2 == 0) begin
+        ack(a_idx);
+        a_acks++;
+      end else begin
+        ack(b_idx);
+      end
+    end
+
+    // Every packet of the flushed QP staged before the flush
+    start = cycle;
+    while ((q_committed[a_idx] != a_data) || (outstanding_ars != 0) || ar_valid) begin
+      if (cycle - start > 5000) break;
+      @(posedge clk);
+    end
+    idle(20);
+    if ((q_committed[a_idx] != a_data) || (outstanding_ars != 0)) begin
+      $error("QP %0d has %0d of %0d packets staged, %0d reads out, before its flush",
+             q_qpn[a_idx], q_committed[a_idx], a_data, outstanding_ars);
+      errors++;
+    end
+    if (!tx_tvalid || (q_wire[a_idx] != wire0)) begin
+      $error("stream not held by the pause before the flush");
+      errors++;
+    end
+    flush(a_idx);
+    idle(40);
+    tx_pause = 1'b0;
+
+    start = cycle;
+    while ((q_flushing[a_idx] || (q_next_new[b_idx] != q_snd_end[b_idx]) || ack_queued(b_idx)) &&
+           (cycle - start < 20000)) begin
+      @(posedge clk);
+    end
+    idle(50);
+    dropped = seen_not_ready - seen0;
+    $display("stop behind a pause: %0d frames of QP %0d dropped, %0d left, the other QP's frames sent",
+             dropped, q_qpn[a_idx], q_wire[a_idx] - wire0);
+    if (q_flushing[a_idx] || (q_next_new[b_idx] != q_snd_end[b_idx]) || ack_queued(b_idx)) begin
+      $error("flush of QP %0d or frames of QP %0d not done after the pause", q_qpn[a_idx],
+             q_qpn[b_idx]);
+      errors++;
+    end
+    if (q_wire[a_idx] - wire0 != longint'(head_flushed)) begin
+      $error("%0d frames of flushed QP %0d left, expected %0d", q_wire[a_idx] - wire0,
+             q_qpn[a_idx], head_flushed);
+      errors++;
+    end
+    if (dropped != longint'(a_data + a_acks - int'(head_flushed))) begin
+      $error("%0d frames of QP %0d counted as dropped, expected %0d", dropped, q_qpn[a_idx],
+             a_data + a_acks - int'(head_flushed));
+      errors++;
+    end
+    close_qp(b_idx);
   endtask
 
   // Two UPDATEs of one QP taken one or two cycles apart. The second keeps the resends the
@@ -1572,6 +1742,11 @@ module tb_pktgen;
       q_skip_n[idx]          = 0;
       q_pending[idx]         = 0;
       dma_err_count[idx]     = 0;
+      q_committed[idx]       = 0;
+      q_sent[idx]            = 0;
+      q_err_pkts[idx]        = 0;
+      q_flush_ticket[idx]    = -1;
+      q_wire[idx]            = 0;
     end
     csr           = '0;
     csr.local_mac = 48'h02_11_22_33_44_55;
@@ -1600,6 +1775,8 @@ module tb_pktgen;
     phase_dma_error();
     phase_drop();
     phase_checksum();
+    phase_stop(1'b0);
+    phase_stop(1'b1);
     phase_una_forward(14, 15, 1);
     phase_una_forward(14, 15, 2);
     phase_retx_latency();
@@ -1628,14 +1805,19 @@ module tb_pktgen;
       $error("%0d reads outstanding at the end", outstanding_ars);
       errors++;
     end
+    if (seen_not_ready != model_not_ready) begin
+      $error("%0d frames counted as dropped for a stopped QP, model %0d", seen_not_ready,
+             model_not_ready);
+      errors++;
+    end
     if ((seen_data != model_data) || (seen_retx != model_retx) || (seen_ack != model_ack) ||
         (seen_drop != model_drop)) begin
       $error("counters data %0d retx %0d ack %0d dropped %0d, model %0d %0d %0d %0d", seen_data,
              seen_retx, seen_ack, seen_drop, model_data, model_retx, model_ack, model_drop);
       errors++;
     end
-    $display("totals: %0d new data, %0d resends, %0d ACK frames, %0d dropped resends", model_data,
-             model_retx, model_ack, model_drop);
+    $display("totals: %0d new data, %0d resends, %0d ACK frames, %0d dropped resends, %0d frames of stopped QPs dropped",
+             model_data, model_retx, model_ack, model_drop, model_not_ready);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end

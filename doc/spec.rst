@@ -504,10 +504,21 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   the order its reads were issued.
 - GI_FLUSH sets tx_limit to tx_next, clears the QP's pending resends and
   disables it, then ``flush_done`` names the QP once nothing of it is queued
-  for transmit.
+  for transmit. A frame dropped as below counts as gone.
+- GI_FLUSH also stops the QP's frames when it leaves the table pipeline,
+  seven cycles after the generator takes it. From the eighth cycle on, no
+  first beat of a frame of the QP is offered on the transmit stream, also
+  while ``tx_tready`` is low. Queued ACK requests, staged data and resend
+  chunks, and frames already in the framer's stages or output buffer are
+  dropped before their first beat. Each dropped frame is one pulse of
+  ``cnt_not_ready_drop`` (TX_NOT_READY) and is not counted in TX_DATA_PKTS,
+  TX_RETX_PKTS or TX_ACK_PKTS. A frame whose first beat has been taken is
+  finished. A first beat already offered stays on the stream until it is
+  taken, as AXI4-Stream requires, so the frame at the head of the stream
+  still leaves. That is at most one frame of the QP after the stop.
 - ``fence_req`` and ``fence_done`` as in placement, for payload reads.
 - A read with an error response reports ``dma_err`` for its QP and the packet
-  is not sent.
+  is not sent. Such packets do not count in TX_NOT_READY.
 - The held read answers ``held`` for a QP with a new-data chunk whose read
   data has fully returned and whose read ID the framer has not yet released
   at the last beat of its last packet. That beat is then at most five beats
@@ -516,6 +527,18 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   latency is not a packet waiting behind other QPs' traffic, and a QP must
   reach its retry limit while its reads are in flight. Resend chunks are
   left out too, because they go ahead of new data.
+
+The generator learns that a QP has left ready only from GI_FLUSH, for every
+cause. On a retry limit the pipeline requests CR_FATAL, on an error the host
+interface takes ``dma_err`` or its own error, and on qp_reset it accepts the
+command. In each case the host interface writes draining into its QP table
+first. It enqueues QP_CMD flush only when the QP's drain starts, which can be
+after the whole drain of another QP, and the flush then waits in the event
+buffer behind the QP's queued events before the pipeline turns it into
+GI_FLUSH. A ``QP_STAT`` read can therefore show the QP draining while the
+generator still starts its frames. What the generator guarantees is the
+bound above, counted from GI_FLUSH, not from the state change in
+``QP_STAT``.
 
 Every generator instruction but GI_ACK carries psn_b = tx_limit, psn_c =
 snd_una copy and mtu_log. PP_EVENTS counts every event, PP_TIMEOUTS every

@@ -29,12 +29,16 @@ rtl/nv_pipeline_s2.sv
 rtl/nv_pipeline_s3.sv
 rtl/nv_pkt_gen.sv
 rtl/nv_pkt_gen_frame.sv
+rtl/nv_pkt_gen_out.sv
+rtl/nv_pkt_gen_stopq.sv
 rtl/nv_pkt_gen_locate.sv
 rtl/nv_pkt_gen_ramq.sv
 rtl/nv_pkt_gen_read.sv
 rtl/nv_pkt_gen_rotate.sv
 rtl/nv_pkt_gen_setup.sv
 rtl/nv_pkt_gen_table.sv
+rtl/nv_pkt_gen_table_intake.sv
+rtl/nv_pkt_gen_table_commit.sv
 rtl/nv_rx_parser.sv
 rtl/nv_rx_parser_fifo.sv
 rtl/nv_rx_parser_hdr.sv

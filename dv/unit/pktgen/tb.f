@@ -8,10 +8,14 @@ syn/models/fakeregfile_32x46.sv
 rtl/nv_pkt_gen_pkg.sv
 rtl/nv_pkt_gen_ramq.sv
 rtl/nv_pkt_gen_table.sv
+rtl/nv_pkt_gen_table_intake.sv
+rtl/nv_pkt_gen_table_commit.sv
 rtl/nv_pkt_gen_locate.sv
 rtl/nv_pkt_gen_read.sv
 rtl/nv_pkt_gen_setup.sv
 rtl/nv_pkt_gen_rotate.sv
 rtl/nv_pkt_gen_frame.sv
+rtl/nv_pkt_gen_out.sv
+rtl/nv_pkt_gen_stopq.sv
 rtl/nv_pkt_gen.sv
 dv/unit/pktgen/tb_pktgen.sv

@@ -1,6 +1,7 @@
 rtl/nv_pkg.sv
 rtl/nv_regs_pkg.sv
 rtl/nv_host_pkg.sv
+rtl/nv_host_cmpl_pkg.sv
 rtl/nv_pipeline_pkg.sv
 rtl/nv_pkt_gen_pkg.sv
 rtl/nv_rx_placement_pkg.sv
@@ -15,6 +16,9 @@ rtl/nv_event_buffer.sv
 rtl/nv_event_buffer_credit.sv
 rtl/nv_event_buffer_free.sv
 rtl/nv_event_buffer_lists.sv
+rtl/nv_host_cmpl_ring.sv
+rtl/nv_host_cmpl_entry.sv
+rtl/nv_host_cmpl_write.sv
 rtl/nv_host_cmpl.sv
 rtl/nv_host_csr.sv
 rtl/nv_host_drain.sv

@@ -14,6 +14,10 @@ rtl/nv_host_fetch.sv
 rtl/nv_host_jobs.sv
 rtl/nv_host_drain.sv
 rtl/nv_axi_mux.sv
+rtl/nv_host_cmpl_pkg.sv
+rtl/nv_host_cmpl_ring.sv
+rtl/nv_host_cmpl_entry.sv
+rtl/nv_host_cmpl_write.sv
 rtl/nv_host_cmpl.sv
 rtl/nv_host_if.sv
 dv/unit/host/tb_host_mem.sv

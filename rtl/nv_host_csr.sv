@@ -73,6 +73,8 @@ module nv_host_csr
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned CNT_W = 32;
+  localparam int unsigned CNT_SEL_W = $clog2(NUM_CNT);
+  localparam int unsigned CNT_SLOTS = 1 << CNT_SEL_W;  // slots above NUM_CNT read zero
   localparam int unsigned SUM_W = INC_W + 2;
   localparam int unsigned MTU_LOG_MIN = 8;
   localparam int unsigned MTU_LOG_MAX = 12;
@@ -293,7 +295,8 @@ module nv_host_csr
   logic             rd_cq_stat;
   logic             rd_counter;
   logic [     15:0] cnt_offset;
-  logic [CNT_W-1:0] counter    [NUM_CNT];
+  logic [CNT_W-1:0] counter    [  NUM_CNT];
+  logic [CNT_W-1:0] cnt_slot   [CNT_SLOTS];
 
   assign cnt_offset = ar_addr - NV_CNT_BASE;
   assign rd_counter = (ar_addr >= NV_CNT_BASE) && (cnt_offset < 16'(4 * NUM_CNT)) &&
@@ -318,7 +321,7 @@ module nv_host_csr
         if (rw(ar_addr) < NUM_RW) begin
           rd_value = rw_reg[rw(ar_addr)];
         end else if (rd_counter) begin
-          rd_value = counter[cnt_offset[2+:$clog2(NUM_CNT)]];
+          rd_value = cnt_slot[cnt_offset[2+:CNT_SEL_W]];
         end else begin
           rd_resp = RESP_SLVERR;
         end
@@ -533,6 +536,15 @@ module nv_host_csr
       for (int i = 0; i < NUM_CNT; i++) begin
         counter[i] <= counter[i] + CNT_W'(cnt_inc[i]);
       end
+    end
+  end
+
+  // Counter read table of a power-of-two size, so the read index stays in range
+  for (genvar slot = 0; slot < CNT_SLOTS; slot++) begin : g_cnt_slot
+    if (slot < NUM_CNT) begin : g_counter
+      assign cnt_slot[slot] = counter[slot];
+    end else begin : g_unused
+      assign cnt_slot[slot] = '0;
     end
   end
 

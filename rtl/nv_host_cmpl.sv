@@ -26,7 +26,8 @@ module nv_host_cmpl
     input  cqn_t   cq_stat_cqn,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic   cq_stat_overrun,
-    output logic   cq_stat_lost,
+    output logic   cq_stat_error,
+    output idx_t   cq_stat_err_idx,
     output idx_t   cq_stat_pi,
 
     // Jobs
@@ -59,8 +60,9 @@ module nv_host_cmpl
     input  b_t   cpl_b,
 
     // Counters
-    output logic cnt_overrun,
-    output logic cnt_axi_error
+    output logic       cnt_overrun,
+    output logic       cnt_axi_error,
+    output logic [1:0] cnt_cq_error    // entries not written, at most two a cycle
 );
 
   // RING STATE AND SLOT ALLOCATION
@@ -72,10 +74,15 @@ module nv_host_cmpl
   job_t       rw_job;
   slot_addr_t rw_slot;
   logic       rw_phase;
+  idx_t       rw_ring_idx;
   logic       rw_taken;
-  logic       lost_valid;
-  cqn_t       lost_cqn;
-  logic       lost_taken;
+  logic       set_err_valid;
+  cqn_t       set_err_cqn;
+  idx_t       set_err_idx;
+  cqn_t       out_cqn;
+  logic       out_err;
+  logic       ring_cnt_cq_error;
+  logic       write_cnt_cq_error;
   logic       s2_valid;
   logic       s2_rewrite;
   logic       s2_drop;
@@ -98,7 +105,8 @@ module nv_host_cmpl
       .cq_db_ci       (cq_db_ci),
       .cq_stat_cqn    (cq_stat_cqn),
       .cq_stat_overrun(cq_stat_overrun),
-      .cq_stat_lost   (cq_stat_lost),
+      .cq_stat_error  (cq_stat_error),
+      .cq_stat_err_idx(cq_stat_err_idx),
       .cq_stat_pi     (cq_stat_pi),
       .job_valid      (job_valid),
       .job_ready      (job_ready),
@@ -111,17 +119,21 @@ module nv_host_cmpl
       .rw_job         (rw_job),
       .rw_slot        (rw_slot),
       .rw_phase       (rw_phase),
+      .rw_ring_idx    (rw_ring_idx),
       .rw_taken       (rw_taken),
-      .lost_valid     (lost_valid),
-      .lost_cqn       (lost_cqn),
-      .lost_taken     (lost_taken),
+      .set_err_valid  (set_err_valid),
+      .set_err_cqn    (set_err_cqn),
+      .set_err_idx    (set_err_idx),
+      .out_cqn        (out_cqn),
+      .out_err        (out_err),
       .s2_valid       (s2_valid),
       .s2_rewrite     (s2_rewrite),
       .s2_drop        (s2_drop),
       .s2_phase       (s2_phase),
       .s2_job         (s2_job),
       .s2_cqe         (s2_cqe),
-      .cnt_overrun    (cnt_overrun)
+      .cnt_overrun    (cnt_overrun),
+      .cnt_cq_error   (ring_cnt_cq_error)
   );
 
   // TRACKER, WR_ID READ AND ENTRY BUILD
@@ -136,35 +148,41 @@ module nv_host_cmpl
   cqe_t                  build_cqe;
   line_t                 build_line;
   lane_t                 build_lane;
+  cqn_t                  build_cqn;
+  logic                  build_rewrite;
+  idx_t                  build_ring_idx;
 
   nv_host_cmpl_entry #(
       .a_t(a_t),
       .r_t(r_t)
   ) u_entry (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s2_valid    (s2_valid),
-      .s2_drop     (s2_drop),
-      .s2_read_back(s2_job.read_back),
-      .s2_wqe_line (s2_job.wqe_addr[ADDR_W-1:WQE_LOG]),
-      .s2_cqe      (s2_cqe),
-      .tail        (tail),
-      .head        (head),
-      .head_drop   (head_drop),
-      .cpl_ar_valid(cpl_ar_valid),
-      .cpl_ar_ready(cpl_ar_ready),
-      .cpl_ar      (cpl_ar),
-      .cpl_r_valid (cpl_r_valid),
-      .cpl_r_ready (cpl_r_ready),
-      .cpl_r       (cpl_r),
-      .aw_issue    (aw_issue),
-      .build_valid (build_valid),
-      .build_load  (build_load),
-      .build_ptr   (build_ptr),
-      .build_err   (build_err),
-      .build_cqe   (build_cqe),
-      .build_line  (build_line),
-      .build_lane  (build_lane)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s2_valid      (s2_valid),
+      .s2_drop       (s2_drop),
+      .s2_read_back  (s2_job.read_back),
+      .s2_wqe_line   (s2_job.wqe_addr[ADDR_W-1:WQE_LOG]),
+      .s2_cqe        (s2_cqe),
+      .tail          (tail),
+      .head          (head),
+      .head_drop     (head_drop),
+      .cpl_ar_valid  (cpl_ar_valid),
+      .cpl_ar_ready  (cpl_ar_ready),
+      .cpl_ar        (cpl_ar),
+      .cpl_r_valid   (cpl_r_valid),
+      .cpl_r_ready   (cpl_r_ready),
+      .cpl_r         (cpl_r),
+      .aw_issue      (aw_issue),
+      .build_valid   (build_valid),
+      .build_load    (build_load),
+      .build_ptr     (build_ptr),
+      .build_err     (build_err),
+      .build_cqe     (build_cqe),
+      .build_line    (build_line),
+      .build_lane    (build_lane),
+      .build_cqn     (build_cqn),
+      .build_rewrite (build_rewrite),
+      .build_ring_idx(build_ring_idx)
   );
 
   // ENTRY WRITE, DONE AND REWRITE
@@ -174,54 +192,64 @@ module nv_host_cmpl
       .w_t  (w_t),
       .b_t  (b_t)
   ) u_write (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .admit        (admit),
-      .s2_valid     (s2_valid),
-      .s2_rewrite   (s2_rewrite),
-      .s2_phase     (s2_phase),
-      .s2_job       (s2_job),
-      .s2_slot_addr (s2_cqe.slot_addr),
-      .tail         (tail),
-      .head         (head),
-      .head_drop    (head_drop),
-      .trk_free     (trk_free),
-      .aw_issue     (aw_issue),
-      .build_valid  (build_valid),
-      .build_load   (build_load),
-      .build_ptr    (build_ptr),
-      .build_err    (build_err),
-      .build_cqe    (build_cqe),
-      .build_line   (build_line),
-      .build_lane   (build_lane),
-      .cpl_aw_valid (cpl_aw_valid),
-      .cpl_aw_ready (cpl_aw_ready),
-      .cpl_aw       (cpl_aw),
-      .cpl_w_valid  (cpl_w_valid),
-      .cpl_w_ready  (cpl_w_ready),
-      .cpl_w        (cpl_w),
-      .cpl_b_valid  (cpl_b_valid),
-      .cpl_b_ready  (cpl_b_ready),
-      .cpl_b        (cpl_b),
-      .rw_valid     (rw_valid),
-      .rw_answered  (rw_answered),
-      .rw_due       (rw_due),
-      .rw_job       (rw_job),
-      .rw_slot      (rw_slot),
-      .rw_phase     (rw_phase),
-      .rw_taken     (rw_taken),
-      .lost_valid   (lost_valid),
-      .lost_cqn     (lost_cqn),
-      .lost_taken   (lost_taken),
-      .done_valid   (done_valid),
-      .done         (done),
-      .err_valid    (err_valid),
-      .err_ready    (err_ready),
-      .err_qpn      (err_qpn),
-      .err_send     (err_send),
-      .err_first    (err_first),
-      .cnt_axi_error(cnt_axi_error)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .admit         (admit),
+      .s2_valid      (s2_valid),
+      .s2_rewrite    (s2_rewrite),
+      .s2_phase      (s2_phase),
+      .s2_job        (s2_job),
+      .s2_slot_addr  (s2_cqe.slot_addr),
+      .s2_ring_idx   (s2_cqe.ring_idx),
+      .tail          (tail),
+      .head          (head),
+      .head_drop     (head_drop),
+      .trk_free      (trk_free),
+      .aw_issue      (aw_issue),
+      .build_valid   (build_valid),
+      .build_load    (build_load),
+      .build_ptr     (build_ptr),
+      .build_err     (build_err),
+      .build_cqe     (build_cqe),
+      .build_line    (build_line),
+      .build_lane    (build_lane),
+      .build_cqn     (build_cqn),
+      .build_rewrite (build_rewrite),
+      .build_ring_idx(build_ring_idx),
+      .cpl_aw_valid  (cpl_aw_valid),
+      .cpl_aw_ready  (cpl_aw_ready),
+      .cpl_aw        (cpl_aw),
+      .cpl_w_valid   (cpl_w_valid),
+      .cpl_w_ready   (cpl_w_ready),
+      .cpl_w         (cpl_w),
+      .cpl_b_valid   (cpl_b_valid),
+      .cpl_b_ready   (cpl_b_ready),
+      .cpl_b         (cpl_b),
+      .rw_valid      (rw_valid),
+      .rw_answered   (rw_answered),
+      .rw_due        (rw_due),
+      .rw_job        (rw_job),
+      .rw_slot       (rw_slot),
+      .rw_phase      (rw_phase),
+      .rw_ring_idx   (rw_ring_idx),
+      .rw_taken      (rw_taken),
+      .set_err_valid (set_err_valid),
+      .set_err_cqn   (set_err_cqn),
+      .set_err_idx   (set_err_idx),
+      .out_cqn       (out_cqn),
+      .out_err       (out_err),
+      .done_valid    (done_valid),
+      .done          (done),
+      .err_valid     (err_valid),
+      .err_ready     (err_ready),
+      .err_qpn       (err_qpn),
+      .err_send      (err_send),
+      .err_first     (err_first),
+      .cnt_axi_error (cnt_axi_error),
+      .cnt_cq_error  (write_cnt_cq_error)
   );
+
+  assign cnt_cq_error = 2'(ring_cnt_cq_error) + 2'(write_cnt_cq_error);
 
 `ifndef SYNTHESIS
   a_entry_pointer :

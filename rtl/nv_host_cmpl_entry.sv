@@ -37,7 +37,10 @@ module nv_host_cmpl_entry
     output logic               build_err,
     output cqe_t               build_cqe,
     output line_t              build_line,
-    output lane_t              build_lane
+    output lane_t              build_lane,
+    output cqn_t               build_cqn,
+    output logic               build_rewrite,
+    output idx_t               build_ring_idx
 );
 
   localparam int unsigned WQE_BITS = 512;
@@ -276,6 +279,9 @@ module nv_host_cmpl_entry
 
   assign build_line = cqe_rdata.slot_addr[SLOT_ADDR_W-1:LANE_W];
   assign build_lane = cqe_rdata.slot_addr[LANE_W-1:0];
+  assign build_cqn = cqe_rdata.cqn;
+  assign build_rewrite = cqe_rdata.rewrite;
+  assign build_ring_idx = cqe_rdata.ring_idx;
 
 `ifndef SYNTHESIS
   default clocking @(posedge clk);

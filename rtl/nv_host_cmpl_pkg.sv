@@ -31,6 +31,9 @@ package nv_host_cmpl_pkg;
 
   // Per job fields the entry write needs
   typedef struct packed {
+    cqn_t              cqn;
+    logic              rewrite;
+    idx_t              ring_idx;   // producer index the entry took
     slot_addr_t        slot_addr;
     logic              phase;
     qpn_t              qpn;

@@ -56,7 +56,8 @@ module nv_host_csr
     output idx_t      cq_db_ci,
     output cqn_t      cq_stat_cqn,
     input  logic      cq_stat_overrun,
-    input  logic      cq_stat_lost,
+    input  logic      cq_stat_error,
+    input  idx_t      cq_stat_err_idx,
     input  idx_t      cq_stat_pi,
 
     // Initialisation
@@ -67,7 +68,9 @@ module nv_host_csr
 
     // Counter increments
     input nv_cnt_vec_t                          unit_cnt,
-    input logic        [NUM_CNT-1:0][INC_W-1:0] host_cnt
+    input logic        [NUM_CNT-1:0][INC_W-1:0] host_cnt,
+    input logic        [  INC_W-1:0]            cnt_cq_error,   // ring entries not written
+    input logic                                 cnt_tx_unready  // frame of a QP not ready
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -308,11 +311,11 @@ module nv_host_csr
     rd_stat    = 1'b0;
     rd_cq_stat = 1'b0;
     unique case (ar_addr)
-      NV_REG_ID:            rd_value = NV_REG_ID_RESET;
-      NV_REG_STATUS:        rd_value = 32'(init_done) << NV_STATUS_INIT_DONE_LSB;
+      NV_REG_ID: rd_value = NV_REG_ID_RESET;
+      NV_REG_STATUS: rd_value = 32'(init_done) << NV_STATUS_INIT_DONE_LSB;
       NV_REG_QP_CMD_STATUS: rd_value = 32'(qp_cmd_status);
-      NV_REG_QP_STAT:       rd_stat = init_done && (rw_reg[rw(NV_REG_QP_STAT_SEL)] < CFG.num_qp);
-      NV_REG_CQ_STAT:       rd_cq_stat = 1'b1;
+      NV_REG_QP_STAT: rd_stat = init_done && (rw_reg[rw(NV_REG_QP_STAT_SEL)] < CFG.num_qp);
+      NV_REG_CQ_STAT, NV_REG_CQ_ERR_INDEX: rd_cq_stat = 1'b1;
       // Write-only registers read as zero
       NV_REG_QP_CMD, NV_REG_QP_STAT_SEL, NV_REG_CQ_CMD, NV_REG_CQ_STAT_SEL,
       NV_REG_SQ_DOORBELL, NV_REG_RQ_DOORBELL, NV_REG_CQ_DOORBELL: begin
@@ -428,9 +431,13 @@ module nv_host_csr
 
         // The completion writer answers CQ_STAT_SEL one cycle after it changes
         S_CQ_STAT: begin
-          s_axil_rdata  <= (32'(cq_stat_pi) << NV_CQ_STAT_PI_LSB) |
-                           (32'(cq_stat_lost) << NV_CQ_STAT_LOST_LSB) |
-                           (32'(cq_stat_overrun) << NV_CQ_STAT_OVERRUN_LSB);
+          if (ar_addr == NV_REG_CQ_ERR_INDEX) begin
+            s_axil_rdata <= 32'(cq_stat_err_idx) << NV_CQ_ERR_INDEX_INDEX_LSB;
+          end else begin
+            s_axil_rdata <= (32'(cq_stat_pi) << NV_CQ_STAT_PI_LSB) |
+                            (32'(cq_stat_error) << NV_CQ_STAT_ERROR_LSB) |
+                            (32'(cq_stat_overrun) << NV_CQ_STAT_OVERRUN_LSB);
+          end
           s_axil_rvalid <= 1'b1;
           state <= S_RRESP;
         end
@@ -525,6 +532,8 @@ module nv_host_csr
     own_cnt                     = '0;
     own_cnt[CNT_HI_CMD_REFUSED] = INC_W'(start_write && own_refused);
     own_cnt[CNT_HI_DB_IGNORED]  = INC_W'(start_write && own_db_ignored);
+    own_cnt[CNT_HI_CQ_ERROR]    = cnt_cq_error;
+    own_cnt[CNT_TX_NOT_READY]   = INC_W'(cnt_tx_unready);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

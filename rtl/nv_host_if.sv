@@ -28,6 +28,7 @@ module nv_host_if
     input  logic        [NUM_UNITS-1:0] unit_init_done,
     output logic                        init_done,
     input  nv_cnt_vec_t                 unit_cnt,
+    input  logic                        cnt_tx_not_ready,
 
     // AXI4-Lite register port
     input  logic        s_axil_awvalid,
@@ -152,11 +153,13 @@ module nv_host_if
   idx_t                            cq_db_ci;
   cqn_t                            cq_stat_cqn;
   logic                            cq_stat_overrun;
-  logic                            cq_stat_lost;
+  logic                            cq_stat_error;
+  idx_t                            cq_stat_err_idx;
   idx_t                            cq_stat_pi;
   logic                            sweep_done;
   logic                            cmpl_init_done;
   logic         [NUM_CNT-1:0][1:0] host_cnt;
+  logic         [        1:0]      cmpl_cnt_cq_error;
 
   nv_host_csr #(
       .CFG       (CFG),
@@ -196,14 +199,17 @@ module nv_host_if
       .cq_db_ci       (cq_db_ci),
       .cq_stat_cqn    (cq_stat_cqn),
       .cq_stat_overrun(cq_stat_overrun),
-      .cq_stat_lost   (cq_stat_lost),
+      .cq_stat_error  (cq_stat_error),
+      .cq_stat_err_idx(cq_stat_err_idx),
       .cq_stat_pi     (cq_stat_pi),
       .unit_init_done (unit_init_done),
       .sweep_done     (sweep_done),
       .cmpl_init_done (cmpl_init_done),
       .init_done      (init_done),
       .unit_cnt       (unit_cnt),
-      .host_cnt       (host_cnt)
+      .host_cnt       (host_cnt),
+      .cnt_cq_error   (cmpl_cnt_cq_error),
+      .cnt_tx_unready (cnt_tx_not_ready)
   );
 
   // QP PIPELINE
@@ -519,7 +525,8 @@ module nv_host_if
       .cq_db_ci       (cq_db_ci),
       .cq_stat_cqn    (cq_stat_cqn),
       .cq_stat_overrun(cq_stat_overrun),
-      .cq_stat_lost   (cq_stat_lost),
+      .cq_stat_error  (cq_stat_error),
+      .cq_stat_err_idx(cq_stat_err_idx),
       .cq_stat_pi     (cq_stat_pi),
       .job_valid      (cpl_job_valid),
       .job_ready      (cpl_job_ready),
@@ -547,7 +554,8 @@ module nv_host_if
       .cpl_b_ready    (cpl_b_ready),
       .cpl_b          (cpl_b),
       .cnt_overrun    (cmpl_cnt_overrun),
-      .cnt_axi_error  (cmpl_cnt_axi_error)
+      .cnt_axi_error  (cmpl_cnt_axi_error),
+      .cnt_cq_error   (cmpl_cnt_cq_error)
   );
 
   // COUNTERS

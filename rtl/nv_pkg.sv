@@ -412,6 +412,8 @@ package nv_pkg;
     CNT_HI_CMD_REFUSED,
     CNT_EV_ENQUEUED,
     CNT_EV_WAIT_FULL,
+    CNT_TX_NOT_READY,
+    CNT_HI_CQ_ERROR,
     NUM_CNT
   } nv_cnt_e;
 

@@ -40,6 +40,7 @@ package nv_regs_pkg;
   localparam logic [15:0] NV_REG_CQ_CMD = 16'h018C;
   localparam logic [15:0] NV_REG_CQ_STAT_SEL = 16'h0190;
   localparam logic [15:0] NV_REG_CQ_STAT = 16'h0194;
+  localparam logic [15:0] NV_REG_CQ_ERR_INDEX = 16'h0198;
   localparam logic [15:0] NV_REG_SQ_DOORBELL = 16'h0200;
   localparam logic [15:0] NV_REG_RQ_DOORBELL = 16'h0204;
   localparam logic [15:0] NV_REG_CQ_DOORBELL = 16'h0208;
@@ -71,6 +72,8 @@ package nv_regs_pkg;
   localparam logic [15:0] NV_REG_HI_CMD_REFUSED = 16'h0464;
   localparam logic [15:0] NV_REG_EV_ENQUEUED = 16'h0468;
   localparam logic [15:0] NV_REG_EV_WAIT_FULL = 16'h046C;
+  localparam logic [15:0] NV_REG_TX_NOT_READY = 16'h0470;
+  localparam logic [15:0] NV_REG_HI_CQ_ERROR = 16'h0474;
 
   // RESET VALUES
   localparam logic [31:0] NV_REG_ID_RESET = 32'h4E560100;
@@ -108,6 +111,7 @@ package nv_regs_pkg;
   localparam logic [31:0] NV_REG_CQ_CMD_RESET = 32'h00000000;
   localparam logic [31:0] NV_REG_CQ_STAT_SEL_RESET = 32'h00000000;
   localparam logic [31:0] NV_REG_CQ_STAT_RESET = 32'h00000000;
+  localparam logic [31:0] NV_REG_CQ_ERR_INDEX_RESET = 32'h00000000;
   localparam logic [31:0] NV_REG_SQ_DOORBELL_RESET = 32'h00000000;
   localparam logic [31:0] NV_REG_RQ_DOORBELL_RESET = 32'h00000000;
   localparam logic [31:0] NV_REG_CQ_DOORBELL_RESET = 32'h00000000;
@@ -139,6 +143,8 @@ package nv_regs_pkg;
   localparam logic [31:0] NV_REG_HI_CMD_REFUSED_RESET = 32'h00000000;
   localparam logic [31:0] NV_REG_EV_ENQUEUED_RESET = 32'h00000000;
   localparam logic [31:0] NV_REG_EV_WAIT_FULL_RESET = 32'h00000000;
+  localparam logic [31:0] NV_REG_TX_NOT_READY_RESET = 32'h00000000;
+  localparam logic [31:0] NV_REG_HI_CQ_ERROR_RESET = 32'h00000000;
 
   // DEFINED BITS
   localparam logic [31:0] NV_REG_ID_MASK = 32'hFFFFFFFF;
@@ -176,6 +182,7 @@ package nv_regs_pkg;
   localparam logic [31:0] NV_REG_CQ_CMD_MASK = 32'h000000FF;
   localparam logic [31:0] NV_REG_CQ_STAT_SEL_MASK = 32'h000000FF;
   localparam logic [31:0] NV_REG_CQ_STAT_MASK = 32'hFFFF0003;
+  localparam logic [31:0] NV_REG_CQ_ERR_INDEX_MASK = 32'h0000FFFF;
   localparam logic [31:0] NV_REG_SQ_DOORBELL_MASK = 32'h0FFFFFFF;
   localparam logic [31:0] NV_REG_RQ_DOORBELL_MASK = 32'h0FFFFFFF;
   localparam logic [31:0] NV_REG_CQ_DOORBELL_MASK = 32'h00FFFFFF;
@@ -207,6 +214,8 @@ package nv_regs_pkg;
   localparam logic [31:0] NV_REG_HI_CMD_REFUSED_MASK = 32'hFFFFFFFF;
   localparam logic [31:0] NV_REG_EV_ENQUEUED_MASK = 32'hFFFFFFFF;
   localparam logic [31:0] NV_REG_EV_WAIT_FULL_MASK = 32'hFFFFFFFF;
+  localparam logic [31:0] NV_REG_TX_NOT_READY_MASK = 32'hFFFFFFFF;
+  localparam logic [31:0] NV_REG_HI_CQ_ERROR_MASK = 32'hFFFFFFFF;
 
   // FIELDS
   localparam int unsigned NV_STATUS_INIT_DONE_LSB = 0;
@@ -239,10 +248,12 @@ package nv_regs_pkg;
   localparam int unsigned NV_CQ_STAT_SEL_CQ_W = 8;
   localparam int unsigned NV_CQ_STAT_OVERRUN_LSB = 0;
   localparam int unsigned NV_CQ_STAT_OVERRUN_W = 1;
-  localparam int unsigned NV_CQ_STAT_LOST_LSB = 1;
-  localparam int unsigned NV_CQ_STAT_LOST_W = 1;
+  localparam int unsigned NV_CQ_STAT_ERROR_LSB = 1;
+  localparam int unsigned NV_CQ_STAT_ERROR_W = 1;
   localparam int unsigned NV_CQ_STAT_PI_LSB = 16;
   localparam int unsigned NV_CQ_STAT_PI_W = 16;
+  localparam int unsigned NV_CQ_ERR_INDEX_INDEX_LSB = 0;
+  localparam int unsigned NV_CQ_ERR_INDEX_INDEX_W = 16;
   localparam int unsigned NV_SQ_DOORBELL_PI_LSB = 0;
   localparam int unsigned NV_SQ_DOORBELL_PI_W = 16;
   localparam int unsigned NV_SQ_DOORBELL_QPN_LSB = 16;
@@ -258,7 +269,7 @@ package nv_regs_pkg;
 
   // COUNTERS
   localparam logic [15:0] NV_CNT_BASE = 16'h0400;
-  localparam int unsigned NV_NUM_COUNTERS = 28;
+  localparam int unsigned NV_NUM_COUNTERS = 30;
 
   // QP_CMD COMMANDS
   localparam logic [3:0] NV_QP_CMD_OPEN = 4'd1;

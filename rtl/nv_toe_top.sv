@@ -407,6 +407,7 @@ module nv_toe_top
       .unit_init_done({evb_init_done, pipe_init_done, tmr_init_done, gen_init_done, pl_init_done}),
       .init_done(init_done),
       .unit_cnt(unit_cnt),
+      .cnt_tx_not_ready(1'b0),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr(s_axil_awaddr),

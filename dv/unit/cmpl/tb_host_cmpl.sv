@@ -37,7 +37,8 @@ module tb_host_cmpl;
   idx_t         cq_db_ci = '0;
   cqn_t         cq_stat_cqn = '0;
   logic         cq_stat_overrun;
-  logic         cq_stat_lost;
+  logic         cq_stat_error;
+  idx_t         cq_stat_err_idx;
   idx_t         cq_stat_pi;
   logic         job_valid = 1'b0;
   logic         job_ready;
@@ -66,6 +67,7 @@ module tb_host_cmpl;
   nv_axi_b_t    cpl_b = '0;
   logic         cnt_overrun;
   logic         cnt_axi_error;
+  logic [1:0]   cnt_cq_error;
 
   nv_host_cmpl #(
       .CFG(CFG)
@@ -80,7 +82,8 @@ module tb_host_cmpl;
       .cq_db_ci       (cq_db_ci),
       .cq_stat_cqn    (cq_stat_cqn),
       .cq_stat_overrun(cq_stat_overrun),
-      .cq_stat_lost   (cq_stat_lost),
+      .cq_stat_error  (cq_stat_error),
+      .cq_stat_err_idx(cq_stat_err_idx),
       .cq_stat_pi     (cq_stat_pi),
       .job_valid      (job_valid),
       .job_ready      (job_ready),
@@ -108,7 +111,8 @@ module tb_host_cmpl;
       .cpl_b_ready    (cpl_b_ready),
       .cpl_b          (cpl_b),
       .cnt_overrun    (cnt_overrun),
-      .cnt_axi_error  (cnt_axi_error)
+      .cnt_axi_error  (cnt_axi_error),
+      .cnt_cq_error   (cnt_cq_error)
   );
 
   // TEST KNOBS
@@ -128,6 +132,7 @@ module tb_host_cmpl;
   int reg_gap_min = 0;  // idle cycles between register writes
   int reg_gap_max = 2;
   bit gen_enable = 1'b0;
+  int job_limit = MAX_JOBS;  // jobs offered in all
   int hot_count = TB_CQS;  // jobs go to the first hot_count entries of mix
   int mix[TB_CQS];  // test CQ index order for job targets
   int errors = 0;
@@ -154,7 +159,11 @@ module tb_host_cmpl;
   logic [15:0] m_pi[TB_CQS];
   logic [15:0] m_ci[TB_CQS];
   bit m_overrun[TB_CQS];
-  bit m_lost[TB_CQS];  // an entry stayed unwritten after its rewrite failed
+  // A failed rewrite puts its ring in error from the edge that takes its response: no later
+  // write of the ring may start, and entries not yet written are dropped and counted.
+  bit m_err[TB_CQS];
+  longint m_err_cycle[TB_CQS];  // edge that took the failed response
+  logic [15:0] m_err_idx[TB_CQS];  // ring index of the first slot whose rewrite failed
   logic [15:0] sw_ci[TB_CQS];  // consumer position of the software model
   int ring_q[TB_CQS][$];  // entries produced and not yet consumed
   int ring_gen = 0;  // fresh ring bases, never reused
@@ -179,6 +188,8 @@ module tb_host_cmpl;
   bit                 rec_acked           [MAX_JOBS];
   bit                 rec_done            [MAX_JOBS];
   bit                 rec_rewrite         [MAX_JOBS];  // rewrite of a failed write
+  logic        [15:0] rec_ring_idx        [MAX_JOBS];  // producer index the entry took
+  bit                 rec_killed          [MAX_JOBS];  // allocated, never written: ring in error
   int                 rewrite_next = MAX_JOBS / 2;  // records of rewrites
   int                 rewrites = 0;
   int                 jobs_made = 0;
@@ -196,6 +207,15 @@ module tb_host_cmpl;
   int                 repeats = 0;  // failed writes of an entry whose QP had already failed
   int                 firsts = 0;  // failed writes rewritten with DMA_ERROR
   int                 lost = 0;  // rewrites that failed too
+  int                 ring_errors = 0;  // rings put in error
+  int                 exp_cq_errors = 0;
+  int                 seen_cq_errors = 0;
+  int                 error_drops = 0;  // jobs dropped on taking, their ring in error
+  int                 kills = 0;  // allocated entries never written, their ring in error
+  int                 fail_slot_left[logic [63:0]];  // forced failures of writes to a slot
+  int                 slow_slot[logic [63:0]];  // extra response latency of a rewrite of a slot
+  longint             rewrite_start[logic [63:0]];  // edge a rewrite of the slot was first valid
+  longint             last_write_start[TB_CQS];
 
   // Expected entry, byte i in bits 8i+7:8i
   function automatic logic [255:0] expected_entry(input int n);
@@ -260,9 +280,17 @@ module tb_host_cmpl;
     if (j !== rec_job[n]) fail("job taken differs from job offered");
     mask = 16'((32'd1 << m_size_log[c]) - 1);
     used = m_pi[c] - m_ci[c];
-    rec_drop[n] = (32'(used) == (32'd1 << m_size_log[c]));
     rec_rerr[n] = 1'b0;
+    rec_killed[n] = 1'b0;
     exp_done_q.push_back(n);
+    if (m_err[c] && m_err_cycle[c] <= cycle) begin
+      // A ring in error takes no entry: no slot, no overrun, the producer index stays
+      rec_drop[n] = 1'b1;
+      exp_cq_errors++;
+      error_drops++;
+      return;
+    end
+    rec_drop[n] = (32'(used) == (32'd1 << m_size_log[c]));
     if (rec_drop[n]) begin
       m_overrun[c] = 1'b1;
       exp_overruns++;
@@ -270,6 +298,7 @@ module tb_host_cmpl;
     end else begin
       rec_slot[n]  = m_base[c] + 64'(m_pi[c] & mask) * 32;
       rec_phase[n] = !m_pi[c][m_size_log[c]];
+      rec_ring_idx[n] = m_pi[c];
       if (!rec_phase[n]) wraps_seen++;
       m_pi[c] = m_pi[c] + 1'b1;
       if (j.read_back) exp_read_q.push_back(n);
@@ -297,7 +326,7 @@ module tb_host_cmpl;
       m_pi[r.c]       = '0;
       m_ci[r.c]       = '0;
       m_overrun[r.c]  = 1'b0;
-      m_lost[r.c]     = 1'b0;
+      m_err[r.c]      = 1'b0;
       sw_ci[r.c]      = '0;
     end else begin
       m_ci[r.c] = r.ci;
@@ -327,7 +356,7 @@ module tb_host_cmpl;
       end
 
       if (!job_valid || job_ready) begin
-        if (gen_enable && ($urandom_range(99, 0) < pct_job) && (jobs_made < MAX_JOBS)) begin
+        if (gen_enable && ($urandom_range(99, 0) < pct_job) && (jobs_made < job_limit)) begin
           rec_job[jobs_made] = make_job(jobs_made);
           job       <= rec_job[jobs_made];
           job_valid <= 1'b1;
@@ -374,8 +403,8 @@ module tb_host_cmpl;
     for (int k = 0; k < count; k++) begin
       n = ring_q[c].pop_front();
       for (int i = 0; i < 32; i++) got[8*i+:8] = mem_byte(rec_slot[n] + 64'(i));
-      want = rec_werr[n] ? (slot_image.exists(rec_slot[n]) ? slot_image[rec_slot[n]] : '0) :
-          expected_entry(n);
+      want = (rec_werr[n] || rec_killed[n]) ?
+          (slot_image.exists(rec_slot[n]) ? slot_image[rec_slot[n]] : '0) : expected_entry(n);
       if (got !== want) begin
         fail($sformatf(
              "CQ %0d entry %0d at %h: memory %h, expected %h",
@@ -425,6 +454,7 @@ module tb_host_cmpl;
     if (rst_n) begin
       if (cnt_overrun) seen_overruns++;
       if (cnt_axi_error) seen_axi_errors++;
+      seen_cq_errors += int'(cnt_cq_error);
       if (err_valid && !err_ready && done_valid) fail("done while its error waits");
       // A failed write retires with its error and no done; its rewrite brings the done
       if (done_valid || (err_valid && err_ready)) begin
@@ -433,13 +463,23 @@ module tb_host_cmpl;
         end else begin
           bit failed_write;
           n = exp_done_q.pop_front();
+          // An entry with no write and no drop was dropped for its ring's error
+          if (!rec_drop[n] && !rec_acked[n] && !rec_killed[n]) begin
+            automatic int c = cq_index(rec_job[n].cqn);
+            if (m_err[c] && m_err_cycle[c] <= cycle) begin
+              automatic int at[$] = exp_read_q.find_first_index(x) with (x == n);
+              if (at.size() > 0) exp_read_q.delete(at[0]);
+              kill_entry(n);
+            end
+          end
           failed_write = !rec_drop[n] && !rec_rewrite[n] && rec_werr[n];
           if (done_valid == failed_write) begin
             fail($sformatf("done_valid %0b for job %0d, whose write failed: %0b", done_valid, n,
                            failed_write));
           end
           if (done !== rec_job[n]) fail($sformatf("done for job %0d differs", n));
-          if (!rec_drop[n] && !rec_acked[n]) fail($sformatf("done for job %0d before its B", n));
+          if (!rec_drop[n] && !rec_acked[n] && !rec_killed[n])
+            fail($sformatf("done for job %0d before its B", n));
           if (err_valid !== (!rec_drop[n] && !rec_rewrite[n] && (rec_rerr[n] || rec_werr[n])))
             fail($sformatf("err_valid %0b for job %0d", err_valid, n));
           if (err_valid && err_qpn !== rec_job[n].qpn) fail("err_qpn");
@@ -450,10 +490,7 @@ module tb_host_cmpl;
             qp_failed[int'(rec_job[n].qpn)] = 1'b1;
             answer_q <= rec_first[n];
           end
-          if (rec_rewrite[n] && rec_werr[n]) begin
-            m_lost[cq_index(rec_job[n].cqn)] = 1'b1;
-            lost++;
-          end
+          if (rec_rewrite[n] && rec_werr[n]) lost++;
           if (failed_write) begin
             automatic int m = rewrite_next++;
             automatic int c = cq_index(rec_job[n].cqn);
@@ -470,6 +507,8 @@ module tb_host_cmpl;
             rec_len[m] = rec_len[n];
             rec_slot[m] = rec_slot[n];
             rec_phase[m] = rec_phase[n];
+            rec_ring_idx[m] = rec_ring_idx[n];
+            rec_killed[m] = 1'b0;
             rec_drop[m] = 1'b0;
             rec_rewrite[m] = 1'b1;
             rec_rerr[m] = 1'b0;
@@ -490,6 +529,21 @@ module tb_host_cmpl;
     end
   end
 
+  // An allocated entry whose write never started because its ring went into error. A rewrite
+  // is not counted, because its entry was written once.
+  task automatic kill_entry(input int n);
+    int at[$];
+    at = exp_write_q.find_first_index(x) with (x == n);
+    if (at.size() == 0) begin
+      fail($sformatf("job %0d dropped for a ring error, but its write was expected", n));
+      return;
+    end
+    exp_write_q.delete(at[0]);
+    rec_killed[n] = 1'b1;
+    kills++;
+    if (!rec_rewrite[n]) exp_cq_errors++;
+  endtask
+
   // HOST MEMORY PORT
   typedef struct {
     int     n;
@@ -500,6 +554,8 @@ module tb_host_cmpl;
   resp_t     b_q               [$];  // n counts the entries of the write
   int        b_jobs            [$];  // entries of the writes in b_q, in order
   nv_axi_a_t aw_q              [$];
+  longint    aw_start_q        [$];  // edge at which each AW was first seen valid
+  bit        aw_seen = 1'b0;
   nv_axi_w_t w_q               [$];
   longint    last_read_due = 0;
   longint    last_b_due = 0;
@@ -515,7 +571,7 @@ module tb_host_cmpl;
 
   // A write carries the next entries in order, in whole 32-byte strobe groups of consecutive
   // lanes of one line, each entry in the lane of its slot.
-  task automatic check_write(input nv_axi_a_t aw, input nv_axi_w_t w);
+  task automatic check_write(input nv_axi_a_t aw, input nv_axi_w_t w, input longint aw_start);
     int          lanes[$];
     int          entries[$];
     int          n;
@@ -536,7 +592,29 @@ module tb_host_cmpl;
         fail("write with no entry outstanding");
         return;
       end
+      // Entries ahead of this one whose ring went into error were dropped unwritten
+      forever begin
+        automatic int head = exp_write_q[0];
+        automatic int hc = cq_index(rec_job[head].cqn);
+        if (!m_err[hc] || m_err_cycle[hc] > cycle) break;
+        if ((rec_slot[head] & ~64'h7F) == aw.addr && int'(rec_slot[head][6:5]) == lanes[i]) break;
+        kill_entry(head);
+        if (exp_write_q.size() == 0) begin
+          fail("write with no entry outstanding");
+          return;
+        end
+      end
       n    = exp_write_q.pop_front();
+      begin
+        automatic int c = cq_index(rec_job[n].cqn);
+        // The valid rose at the edge before aw_start, which may be the edge of the response
+        if (m_err[c] && aw_start > m_err_cycle[c] + 1) begin
+          fail($sformatf("job %0d: write to CQ %0d started at cycle %0d, after its ring error at %0d",
+                         n, tb_cqn[c], aw_start - 1, m_err_cycle[c]));
+        end
+      end
+      if (rec_rewrite[n]) rewrite_start[rec_slot[n]] = aw_start;
+      last_write_start[cq_index(rec_job[n].cqn)] = aw_start;
       line = rec_slot[n] & ~64'h7F;
       if (aw.addr !== line) fail($sformatf("job %0d AW address %h, expected %h", n, aw.addr, line));
       if (int'(rec_slot[n][6:5]) != lanes[i]) begin
@@ -549,6 +627,12 @@ module tb_host_cmpl;
       entries.push_back(n);
     end
     werr = ($urandom_range(99, 0) < pct_write_err);
+    foreach (entries[i]) begin
+      if (fail_slot_left.exists(rec_slot[entries[i]]) && fail_slot_left[rec_slot[entries[i]]] > 0) begin
+        fail_slot_left[rec_slot[entries[i]]]--;
+        werr = 1'b1;
+      end
+    end
     if (werr) begin
       exp_axi_errors++;
     end else begin
@@ -563,6 +647,11 @@ module tb_host_cmpl;
       b_jobs.push_back(entries[i]);
     end
     b_q.push_back('{n: entries.size(), due: due_after(last_b_due)});
+    foreach (entries[i]) begin
+      if (rec_rewrite[entries[i]] && slow_slot.exists(rec_slot[entries[i]])) begin
+        b_q[$].due += slow_slot[rec_slot[entries[i]]];
+      end
+    end
     last_b_due = b_q[$].due;
     writes_taken++;
     entries_written += entries.size();
@@ -583,6 +672,13 @@ module tb_host_cmpl;
         void'(read_q.pop_front());
       end
       if (cpl_ar_valid && cpl_ar_ready) begin
+        // A rewrite dropped on taking, its ring in error, reads nothing
+        while (exp_read_q.size() > 0 && rec_rewrite[exp_read_q[0]] &&
+               cpl_ar.addr !== (rec_job[exp_read_q[0]].wqe_addr & ~64'h7F)) begin
+          automatic int c = cq_index(rec_job[exp_read_q[0]].cqn);
+          if (!m_err[c] || m_err_cycle[c] > cycle) break;
+          void'(exp_read_q.pop_front());
+        end
         if (exp_read_q.size() == 0) begin
           fail("read with no job outstanding");
         end else begin
@@ -596,10 +692,12 @@ module tb_host_cmpl;
           reads_taken++;
         end
       end
+      if (cpl_aw_valid && !aw_seen) aw_start_q.push_back(cycle);
+      aw_seen = cpl_aw_valid && !cpl_aw_ready;
       if (cpl_aw_valid && cpl_aw_ready) aw_q.push_back(cpl_aw);
       if (cpl_w_valid && cpl_w_ready) w_q.push_back(cpl_w);
       while (aw_q.size() > 0 && w_q.size() > 0) begin
-        check_write(aw_q.pop_front(), w_q.pop_front());
+        check_write(aw_q.pop_front(), w_q.pop_front(), aw_start_q.pop_front());
       end
 
       // Next cycle
@@ -634,6 +732,21 @@ module tb_host_cmpl;
         cpl_b_valid <= 1'b1;
         cpl_b.id    <= ID_WRITE;
         cpl_b.resp  <= rec_werr[b_jobs[0]] ? RESP_SLVERR : AXI_OKAY;
+        // A failed write that holds a rewrite puts the ring of its first rewrite in error at
+        // the edge that takes this response
+        for (int i = 0; i < b_q[0].n; i++) begin
+          automatic int m = b_jobs[i];
+          automatic int c = cq_index(rec_job[m].cqn);
+          if (rec_werr[m] && rec_rewrite[m]) begin
+            if (!m_err[c]) begin
+              m_err[c] = 1'b1;
+              m_err_cycle[c] = cycle + 1;
+              m_err_idx[c] = rec_ring_idx[m];
+              ring_errors++;
+            end
+            break;
+          end
+        end
       end
     end
   end
@@ -659,22 +772,38 @@ module tb_host_cmpl;
     pct_consume = saved_consume;
   endtask
 
+  // CQ_ERR_INDEX reads zero while the error flag is clear
   task automatic check_stat(input cqn_t cqn, input logic [15:0] pi, input bit overrun,
-                            input bit lost);
+                            input bit error, input logic [15:0] err_idx);
+    logic [15:0] want_idx;
+    want_idx = error ? err_idx : 16'd0;
     @(posedge clk);
     cq_stat_cqn <= cqn;
     @(posedge clk);
     @(posedge clk);
-    if (cq_stat_pi !== pi || cq_stat_overrun !== overrun || cq_stat_lost !== lost) begin
-      fail($sformatf("CQ_STAT of CQ %0d: pi %0d overrun %0b lost %0b, expected %0d %0b %0b", cqn,
-                     cq_stat_pi, cq_stat_overrun, cq_stat_lost, pi, overrun, lost));
+    if (cq_stat_pi !== pi || cq_stat_overrun !== overrun || cq_stat_error !== error ||
+        cq_stat_err_idx !== want_idx) begin
+      fail($sformatf(
+           "CQ_STAT of CQ %0d: pi %0d overrun %0b error %0b index %0d, expected %0d %0b %0b %0d",
+           cqn, cq_stat_pi, cq_stat_overrun, cq_stat_error, cq_stat_err_idx, pi, overrun, error,
+           want_idx));
     end
   endtask
 
   task automatic check_all_stat();
-    for (int c = 0; c < TB_CQS; c++) check_stat(tb_cqn[c], m_pi[c], m_overrun[c], m_lost[c]);
-    check_stat(8'd2, 16'd0, 1'b0, 1'b0);
-    check_stat(8'd254, 16'd0, 1'b0, 1'b0);
+    for (int c = 0; c < TB_CQS; c++) begin
+      check_stat(tb_cqn[c], m_pi[c], m_overrun[c], m_err[c], m_err_idx[c]);
+    end
+    check_stat(8'd2, 16'd0, 1'b0, 1'b0, 16'd0);
+    check_stat(8'd254, 16'd0, 1'b0, 1'b0, 16'd0);
+  endtask
+
+  // Software sets a ring in error up again once its entries are done
+  task automatic setup_rings_in_error();
+    for (int c = 0; c < TB_CQS; c++) begin
+      if (m_err[c]) reg_q.push_back(setup_write(c, m_size_log[c]));
+    end
+    quiesce();
   endtask
 
   task automatic shuffle_mix();
@@ -703,6 +832,96 @@ module tb_host_cmpl;
     while (jobs_made < target) @(posedge clk);
     quiesce();
     check_all_stat();
+    setup_rings_in_error();
+  endtask
+
+  // RING ERROR CASE
+  // Two entries of one ring fail their write and their rewrite. The second rewrite starts before
+  // the first one's response, which puts the ring in error, and three jobs follow. By the ring
+  // error rule: the index is the first failed slot (4), it stays there when the second rewrite
+  // fails, the three later entries are counted and not written, the second rewrite is not
+  // counted, the producer index stays at 6, and CQ_CMD clears the flag and the index.
+  task automatic make_jobs(input int count);
+    job_limit  = jobs_made + count;
+    gen_enable = 1'b1;
+    while (jobs_made < job_limit) @(posedge clk);
+  endtask
+
+  task automatic ring_error_case();
+    localparam int C = 2;
+    logic [63:0] base;
+    logic [63:0] slot_a;
+    logic [63:0] slot_b;
+    int          start_errors;
+    longint      waited;
+    pct_write_err = 0;
+    pct_read_err  = 0;
+    pct_read_back = 0;
+    pct_b_valid   = 100;
+    pct_err_ready = 100;
+    pct_job       = 100;
+    pct_consume   = 100;
+    lat_min       = 60;
+    lat_max       = 60;
+    mix[0]        = C;
+    hot_count     = 1;
+    reg_q.push_back(setup_write(C, 4));
+    quiesce();
+    base   = m_base[C];
+    slot_a = base + 64'd4 * 32;
+    slot_b = base + 64'd5 * 32;
+
+    // Slots 0 to 3 are written
+    make_jobs(4);
+    quiesce();
+
+    // Slots 4 and 5 fail twice, and the first rewrite's response comes late
+    fail_slot_left[slot_a] = 2;
+    fail_slot_left[slot_b] = 2;
+    slow_slot[slot_a] = 100;
+    start_errors = seen_cq_errors;
+    make_jobs(1);
+    wait_cycles(40);
+    make_jobs(1);
+    waited = 0;
+    while (!m_err[C] && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!m_err[C]) fail("ring error case: the first rewrite did not fail");
+    wait_cycles(4);
+    if (!rewrite_start.exists(slot_b) || rewrite_start[slot_b] > m_err_cycle[C]) begin
+      fail("ring error case: the second rewrite did not start before the first one's response");
+    end
+
+    // Three jobs after the error
+    make_jobs(3);
+    quiesce();
+    if (fail_slot_left[slot_a] != 0 || fail_slot_left[slot_b] != 0) begin
+      fail("ring error case: a forced write failure was not used");
+    end
+    if (seen_cq_errors - start_errors != 3) begin
+      fail($sformatf("ring error case: %0d entries counted, expected 3",
+                     seen_cq_errors - start_errors));
+    end
+    if (last_write_start[C] > m_err_cycle[C] + 1) begin
+      fail("ring error case: a write of the ring started after its error");
+    end
+    check_stat(tb_cqn[C], 16'd6, 1'b0, 1'b1, 16'd4);
+
+    // CQ_CMD clears the error, the index and the producer index, and writes start again
+    reg_q.push_back(setup_write(C, 4));
+    quiesce();
+    check_stat(tb_cqn[C], 16'd0, 1'b0, 1'b0, 16'd0);
+    make_jobs(1);
+    quiesce();
+    check_stat(tb_cqn[C], 16'd1, 1'b0, 1'b0, 16'd0);
+    if (last_write_start[C] <= m_err_cycle[C] + 1) fail("ring error case: no write after CQ_CMD");
+    job_limit = MAX_JOBS;
+    hot_count = TB_CQS;
+    for (int c = 0; c < TB_CQS; c++) mix[c] = c;
+    $display("ring error case: index %0d, %0d entries counted", m_err_idx[C],
+             seen_cq_errors - start_errors);
   endtask
 
   int     seed = 1;
@@ -733,8 +952,8 @@ module tb_host_cmpl;
     if (job_ready) fail("job_ready before init_done");
     wait_cycles(NUM_CQ + 4);
     if (!init_done) fail("init_done not set after the sweep");
-    check_stat(8'd0, 16'd0, 1'b0, 1'b0);
-    check_stat(8'd255, 16'd0, 1'b0, 1'b0);
+    check_stat(8'd0, 16'd0, 1'b0, 1'b0, 16'd0);
+    check_stat(8'd255, 16'd0, 1'b0, 1'b0, 16'd0);
 
     // Small rings wrap often, the largest checks the top size
     reg_q.push_back(setup_write(0, 1));
@@ -763,6 +982,8 @@ module tb_host_cmpl;
     pct_write_err = 40;
     run_round(300, 30, TB_CQS);
     pct_write_err = 3;
+
+    ring_error_case();
 
     // Throughput with no backpressure and no errors
     pct_ar_ready = 100;
@@ -825,15 +1046,19 @@ module tb_host_cmpl;
     if (seen_axi_errors != exp_axi_errors) begin
       fail($sformatf("AXI error pulses %0d, expected %0d", seen_axi_errors, exp_axi_errors));
     end
+    if (seen_cq_errors != exp_cq_errors) begin
+      fail($sformatf("ring error count %0d, expected %0d", seen_cq_errors, exp_cq_errors));
+    end
     if (drops == 0 || wraps_seen == 0 || exp_axi_errors == 0 || firsts == 0 || repeats == 0 ||
-        lost == 0) begin
-      fail("stimulus missed drops, wraps, errors, a first or a repeated QP failure, or a lost entry");
+        lost == 0 || ring_errors == 0 || error_drops == 0) begin
+      fail({"stimulus missed drops, wraps, errors, a first or a repeated QP failure, a failed ",
+            "rewrite, or an entry dropped for a ring error"});
     end
     if (rewrite_next >= MAX_JOBS) fail("rewrite records overflow");
     $display(
-        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, rewrites %0d (%0d with DMA_ERROR, %0d of a QP that had failed, %0d lost), reads %0d, writes %0d of %0d entries",
-        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, rewrites, firsts, repeats, lost, reads_taken,
-        writes_taken, entries_written);
+        "cycles %0d, jobs %0d, dropped %0d, second-pass entries %0d, bus errors %0d, rewrites %0d (%0d with DMA_ERROR, %0d of a QP that had failed, %0d failed again), rings in error %0d, entries dropped for it %0d on taking and %0d after allocation, reads %0d, writes %0d of %0d entries",
+        cycle, jobs_done, drops, wraps_seen, exp_axi_errors, rewrites, firsts, repeats, lost,
+        ring_errors, error_drops, kills, reads_taken, writes_taken, entries_written);
     if (errors == 0) begin
       $display("PASS");
     end else begin

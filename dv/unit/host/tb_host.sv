@@ -47,6 +47,7 @@ module tb_host;
   localparam bit [15:0] A_CQ_CMD = 16'h18C;
   localparam bit [15:0] A_CQ_STAT_SEL = 16'h190;
   localparam bit [15:0] A_CQ_STAT = 16'h194;
+  localparam bit [15:0] A_CQ_ERR_INDEX = 16'h198;
   localparam bit [15:0] A_SQ_DOORBELL = 16'h200;
   localparam bit [15:0] A_RQ_DOORBELL = 16'h204;
   localparam bit [15:0] A_CQ_DOORBELL = 16'h208;
@@ -90,6 +91,7 @@ module tb_host;
   logic         [NUM_UNITS-1:0] unit_init_done;
   logic                         init_done;
   nv_cnt_vec_t                  unit_cnt;
+  logic                         tx_not_ready;
   logic                         s_axil_awvalid;
   logic                         s_axil_awready;
   logic         [         15:0] s_axil_awaddr;
@@ -189,6 +191,7 @@ module tb_host;
       .unit_init_done   (unit_init_done),
       .init_done        (init_done),
       .unit_cnt         (unit_cnt),
+      .cnt_tx_not_ready (tx_not_ready),
       .s_axil_awvalid   (s_axil_awvalid),
       .s_axil_awready   (s_axil_awready),
       .s_axil_awaddr    (s_axil_awaddr),
@@ -1209,9 +1212,11 @@ module tb_host;
   // Counter pulses of the other units
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unit_cnt <= '0;
+      unit_cnt     <= '0;
+      tx_not_ready <= 1'b0;
     end else begin
       automatic nv_cnt_vec_t pulses = '0;
+      automatic bit dropped = 1'b0;
       if (pulse_enable) begin
         for (int i = 0; i < NUM_CNT; i++) begin
           if ($urandom_range(15) == 0) begin
@@ -1219,8 +1224,14 @@ module tb_host;
             exp_cnt[i]++;
           end
         end
+        // Frames dropped by the generator come on their own port
+        if ($urandom_range(15) == 0) begin
+          dropped = 1'b1;
+          exp_cnt[CNT_TX_NOT_READY]++;
+        end
       end
-      unit_cnt <= pulses;
+      unit_cnt     <= pulses;
+      tx_not_ready <= dropped;
     end
   end
 
@@ -1454,11 +1465,11 @@ module tb_host;
           16'h040,
           16'h0FC,
           16'h13C,
-          16'h198,
+          16'h19C,
           16'h20C,
           16'h300,
           16'h3FC,
-          16'h470,
+          16'h478,
           16'h800,
           16'hFFFC,
           16'h002,
@@ -1938,18 +1949,24 @@ module tb_host;
     return (cq_base[cq] + 32 * (cq_ci[cq] % (1 << cq_log[cq]))) & ~64'h7F;
   endfunction
 
-  task automatic expect_cq_lost(input int cq, input bit lost);
+  // CQ_ERR_INDEX reads zero while the error flag is clear
+  task automatic expect_cq_error(input int cq, input bit error, input int index = 0);
     bit [31:0] value;
     wr(A_CQ_STAT_SEL, cq);
     rd(A_CQ_STAT, value);
-    if (value[1] != lost) $error("CQ %0d: CQ_STAT %h, expected lost %0d", cq, value, lost);
+    if (value[1] != error) $error("CQ %0d: CQ_STAT %h, expected error %0d", cq, value, error);
+    rd(A_CQ_ERR_INDEX, value);
+    if (value != (error ? mask16(index) : 0)) begin
+      $error("CQ %0d: CQ_ERR_INDEX %h, expected %0h", cq, value, error ? mask16(index) : 0);
+    end
   endtask
 
   // Two failed writes hold sends 0 and 1 of one QP. Only the first error finds the QP ready, so
   // send 0 reads DMA_ERROR and send 1 keeps OK. A send whose write fails while its QP drains
   // for another cause keeps its status, and the drain's own error completion stands. Then a
-  // rewrite that fails as well: the slot stays unwritten, CQ_STAT shows the ring lost, and the
-  // entries after it still land in their own slots, in order.
+  // rewrite that fails as well: the slot stays unwritten and the ring goes into error at it.
+  // Every later entry of the ring is either written, its write started before the error, or
+  // counted in HI_CQ_ERROR, and CQ_CMD clears the error.
   task automatic test_cmpl_error_twice();
     int q = 27;
     int r = 28;
@@ -1973,7 +1990,7 @@ module tb_host;
     wait_state(q, Q_ERROR, ST_DMA_I);
     poll_until_done();
     if (send_rewrite_idx[q] != -1) $error("no completion written again with DMA_ERROR");
-    expect_cq_lost(cq, 1'b0);
+    expect_cq_error(cq, 1'b0);
     qp_reset_and_wait(q);
 
     // A send completion behind CR_FATAL
@@ -2003,24 +2020,41 @@ module tb_host;
     sq_noted[r] = 1'b1;
     send_done(r, 2);
     wait_state(r, Q_ERROR, ST_DMA_I);
-    expect_cq_lost(cq, 1'b1);
-    mem.clear_bad();
-    // Software skips the lost slot
-    begin
-      automatic longint unsigned at = cq_base[cq] + 32 * (cq_ci[cq] % (1 << cq_log[cq]));
-      if (mem.peek8(at + 31) != 0) $error("lost slot %h was written", at);
-      void'(exp_send[r].pop_front());
-      sq_polled[r] = mask16(sq_polled[r] + 1);
-      cq_ci[cq]++;
+    // The receive's drain entry goes to its own CQ
+    while (exp_recv[r].size() != 0) begin
+      repeat (10) @(posedge clk);
+      poll_cq(rcq[r]);
     end
-    poll_until_done();
+    repeat (200) @(posedge clk);
+    expect_cq_error(cq, 1'b1, cq_ci[cq]);
+    mem.clear_bad();
+    // Software stops at the failed slot. Of the later send entries the model owes, those found
+    // in their slots were written and the others are counted.
+    begin
+      automatic int written = 0;
+      automatic int later = exp_send[r].size() - 1;
+      for (int k = 1; k <= later; k++) begin
+        automatic longint unsigned at = cq_base[cq] + 32 * ((cq_ci[cq] + k) % (1 << cq_log[cq]));
+        automatic bit phase = (((cq_ci[cq] + k) >> cq_log[cq]) & 1) == 0;
+        automatic logic [7:0] last = mem.peek8(at + 31);
+        if (last[0] == phase) written++;
+      end
+      begin
+        automatic longint unsigned at = cq_base[cq] + 32 * (cq_ci[cq] % (1 << cq_log[cq]));
+        if (mem.peek8(at + 31) != 0) $error("failed slot %h was written", at);
+      end
+      if (later == 0) $error("no send entry after the failed slot");
+      $display("ring error: %0d of %0d later entries written, the others counted", written, later);
+      exp_cnt[CNT_HI_CQ_ERROR] += later - written;
+      exp_send[r].delete();
+    end
     exp_cnt[CNT_HI_AXI_ERROR] += mem.bad_bursts - bursts;
     check_counters("failed rewrites");
     qp_reset_and_wait(r);
     send_done_pct = 20;
     rcq_pct = 20;
     cq_setup(cq, 10);
-    expect_cq_lost(cq, 1'b0);
+    expect_cq_error(cq, 1'b0);
   endtask
 
   // Drain steps offered to the QP pipeline and not taken, by step

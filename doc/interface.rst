@@ -197,6 +197,19 @@ returns slots by writing its consumer index to ``CQ_DOORBELL``. When the ring
 is full (producer − consumer = 2^*n*) a new completion is dropped, the CQ's
 overrun flag is set and ``HI_CQ_OVERRUN`` counts it.
 
+A completion write that gets an error response is written again to the same
+slot. When the rewrite fails too, the ring enters error: ``CQ_STAT`` bit 1 is
+set and ``CQ_ERR_INDEX`` holds the index of that slot. A later failure leaves
+the index as it is. From then on the engine starts no write to the ring,
+neither for new completions nor for rewrites still pending, and the producer
+index in ``CQ_STAT`` stops. Every completion not written for this reason
+counts once in ``HI_CQ_ERROR``. A completion whose write had started does not
+count, whatever its response, and writes started before the error response
+arrived may still complete. Software stops polling at ``CQ_ERR_INDEX``, resets
+the QPs that complete on the ring and sets the ring up again with ``CQ_CMD``,
+which clears the error flag, the index and the overrun flag. A ring error
+changes no QP state.
+
 The engine reads a work entry after its doorbell and keeps its wr_id and
 length. A drain reads the wr_id again for the entries it completes, so
 software must not change an entry until its completion has been polled.
@@ -409,17 +422,22 @@ accepted or refused, so ``QP_CMD_STATUS`` read after it gives the result.
    * - 0x18C
      - CQ_CMD
      - WO
-     - bits 7:0 CQ: takes the base and size above, clears its indices and
-       its overrun and lost flags, phase 1
+     - bits 7:0 CQ: takes the base and size above, clears its indices, its
+       overrun and error flags and its error index, phase 1
    * - 0x190
      - CQ_STAT_SEL
      - WO
-     - bits 7:0 CQ whose state CQ_STAT shows
+     - bits 7:0 CQ whose state CQ_STAT and CQ_ERR_INDEX show
    * - 0x194
      - CQ_STAT
      - RO
-     - bit 0 overrun, bit 1 lost (an entry stayed unwritten), bits 31:16
-       producer index
+     - bit 0 overrun, bit 1 error (a rewrite failed), bits 31:16 producer
+       index
+   * - 0x198
+     - CQ_ERR_INDEX
+     - RO
+     - bits 15:0 ring index of the first slot whose rewrite failed, zero
+       while CQ_STAT bit 1 is clear
 
 A CQ must be set up before a QP that names it is opened.
 
@@ -534,6 +552,12 @@ A CQ must be set up before a QP that names it is opened.
    * - 0x46C
      - EV_WAIT_FULL
      - cycles a timer or host event waited for a free entry
+   * - 0x470
+     - TX_NOT_READY
+     - frames of a QP no longer ready, dropped before their first beat
+   * - 0x474
+     - HI_CQ_ERROR
+     - completions not written because their ring is in error
 
 Host operations
 ---------------
@@ -645,9 +669,9 @@ Where requests meet
      - the completion is dropped, the ring's overrun flag set and counted;
        the engine goes on
    * - A completion write and its rewrite both fail
-     - the slot stays unwritten and the ring's lost flag is set; later
-       completions go to their own slots, and software skips a stale slot
-       at its consumer index once a later slot holds a new entry
+     - the ring enters error at that slot (``CQ_STAT`` bit 1,
+       ``CQ_ERR_INDEX``); no later write of the ring starts, and each
+       completion not written counts in HI_CQ_ERROR until ``CQ_CMD``
    * - qp_open on a QP not in reset, qp_reset on a QP in reset or draining
      - refused, QP_CMD_STATUS bit 1, HI_CMD_REFUSED
    * - Frame for a QP in draining

@@ -586,8 +586,8 @@ and the length at zero and the status as the drain gave it.
 
 The completion writer tracks up to 512 jobs from admission to the write
 response, enough for one job a cycle at 320 cycles of write latency. Jobs
-of consecutive slots of one 128-byte CQ line share one write beat, one
-entry a 32-byte strobe group. A beat is offered when the next job cannot
+of consecutive slots of one ring in one 128-byte line share one write beat,
+one entry a 32-byte strobe group. A beat is offered when the next job cannot
 join it, when its last lane is filled, or after 15 cycles without a next
 job. Payload and completion writes share the write channel, so with one
 payload beat and a quarter of a completion beat a message, single-beat
@@ -639,14 +639,26 @@ send entry. New jobs wait until the rewrite is in the completion writer, and
 the drain counts the entry done when the rewrite is. A failed write counts
 once in ``HI_AXI_ERROR``.
 
-A rewrite that fails as well leaves the slot unwritten. Its QP is draining
-by then, through the first error of this entry or an earlier cause, and
-needs nothing more. The completion writer sets the ring's lost flag in
-``CQ_STAT``, which only ``CQ_CMD`` clears, and the failure counts in
-``HI_AXI_ERROR``. The later completions of the ring are written to their own
-slots in order, and the lost slot keeps its old phase. Software that finds
-the lost flag set, and the slot at its consumer index stale while a later
-slot holds a new entry, skips that slot.
+A rewrite that fails as well leaves the slot unwritten and puts its ring in
+error. Its QP is draining by then, through the first error of this entry or
+an earlier cause, so the ring error changes no QP state. The failure counts
+in ``HI_AXI_ERROR``. The completion writer keeps the writes that hold a
+rewrite in issue order until their response, at most four (a fifth waits),
+so a failed one sets the ring's error flag and its slot's ring index in the
+cycle the response arrives, well ahead of the done stage. The flags are
+flops, looked up both where jobs are taken and where beats are offered:
+
+* A job of a ring in error is dropped when it is taken, with no slot, and
+  the producer index and overrun flag stay as they are.
+* A beat of a ring in error is not offered, and its entries are dropped one
+  a cycle. A beat holds entries of one ring only.
+* A pending rewrite of the ring is dropped without a write.
+
+A dropped entry counts in ``HI_CQ_ERROR`` unless it is a rewrite, whose entry
+was written once, so up to two entries count in one cycle. Its job is done
+without a write, and a wr_id read error of it still goes to its QP. Only
+``CQ_CMD`` clears the flag, and ``CQ_ERR_INDEX`` reads zero while it is
+clear.
 
 AXI arbitration: read addresses of the generator and the host interface
 round robin, write bursts of placement and the host interface round robin

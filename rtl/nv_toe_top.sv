@@ -86,10 +86,7 @@ module nv_toe_top
   nv_cnt_vec_t evb_cnt;
   nv_cnt_vec_t pipe_cnt;
   nv_cnt_vec_t gen_cnt;
-  // Frames of a QP no longer ready dropped by the generator, for TX_NOT_READY
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        gen_not_ready_drop;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        gen_not_ready_drop;  // for TX_NOT_READY
   nv_cnt_vec_t unit_cnt;
 
   assign unit_cnt = parser_cnt | pl_cnt | evb_cnt | pipe_cnt | gen_cnt;
@@ -412,7 +409,7 @@ module nv_toe_top
       .unit_init_done({evb_init_done, pipe_init_done, tmr_init_done, gen_init_done, pl_init_done}),
       .init_done(init_done),
       .unit_cnt(unit_cnt),
-      .cnt_tx_not_ready(1'b0),
+      .cnt_tx_not_ready(gen_not_ready_drop),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(s_axil_awready),
       .s_axil_awaddr(s_axil_awaddr),

@@ -23,6 +23,10 @@ package nv_tb_completions_pkg;
     logic [1023:0]   data;
     logic [127:0]    strb;
     bit              error;
+    realtime         issued;        // address of its burst accepted
+    realtime         answered;      // response of its burst
+    longint unsigned burst_addr;
+    int              burst_beats;
   } nv_tb_write_beat_t;
 
   bit                snoop_on;
@@ -51,6 +55,10 @@ package nv_tb_completions_pkg;
         w.data = burst.data[i];
         w.strb = burst.strb[i];
         w.error = resp != 2'b00;
+        w.issued = burst.issued;
+        w.answered = $realtime;
+        w.burst_addr = burst.addr;
+        w.burst_beats = burst.beats;
         snooped.push_back(w);
       end
     endfunction
@@ -95,6 +103,17 @@ package nv_tb_completions_pkg;
     int              failed_status[int];  // status the rewrite of each must carry
     int              rewrites;
     int              repeats;
+    int unsigned     failed_index[int];  // ring index each failed slot was written at
+    bit              issued[string];     // entries of any completion write issued to the ring
+
+    // Error state: set by the first failed rewrite, cleared by CQ_CMD
+    bit              in_error;
+    int unsigned     error_index;
+    int              error_slot;
+    int              pending_at_error;   // failed entries of other writes not yet answered again
+    realtime         error_from[$];      // error response that stopped the ring
+    realtime         error_until[$];     // CQ_CMD that set it up again, 0 while in error
+    int              late_writes;        // completion writes issued inside those windows
 
     function int size();
       return 1 << log_size;
@@ -113,6 +132,19 @@ package nv_tb_completions_pkg;
       shadow.delete();
       failed.delete();
       failed_status.delete();
+      failed_index.delete();
+      issued.delete();
+      in_error = 0;
+      error_index = 0;
+      error_slot = -1;
+      pending_at_error = 0;
+    endfunction
+
+    // A completion write issued while the ring was in error
+    function bit issued_in_error(realtime issued);
+      foreach (error_from[i])
+        if (issued > error_from[i] && (error_until[i] == 0 || issued < error_until[i])) return 1;
+      return 0;
     endfunction
   endclass
 
@@ -153,7 +185,7 @@ package nv_tb_completions_pkg;
       listener = new;
       write_listeners.push_back(listener);
       case (test_name)
-        "cq_ring_wrap", "cq_write_beat": timer_defaults(16, 64);
+        "cq_ring_wrap", "cq_write_beat", "cq_rewrite_fail_twice": timer_defaults(16, 64);
         "cq_rate": timer_defaults(32, 128);
         "cq_engine_reset": timer_defaults(16, 64, 3);
         default: ;
@@ -247,7 +279,12 @@ package nv_tb_completions_pkg;
                              (addr - r.base) / CQE_BYTES, strobes));
           continue;
         end
-        check_entry_write(r, int'((addr - r.base) / CQE_BYTES), b.data[256 * k +: 256], b.error, beat_failures);
+        if (r.issued_in_error(b.issued)) begin
+          r.late_writes++;
+          tb_error($sformatf("cq: engine %0d CQ %0d slot %0d: completion write issued at %0t, after the error response at %0t that put the ring in error",
+                             b.engine, r.cq, (addr - r.base) / CQE_BYTES, b.issued, r.error_from[$]));
+        end
+        check_entry_write(r, int'((addr - r.base) / CQE_BYTES), b.data[256 * k +: 256], b, beat_failures);
       end
       if (b.id == CPL_WRITE_ID && entries > 0)
         beat_histogram[entries] = beat_histogram.exists(entries) ? beat_histogram[entries] + 1 : 1;
@@ -273,12 +310,14 @@ package nv_tb_completions_pkg;
       return c.status == ST_FLUSHED || (!c.recv && c.status == ST_RETRY_EXCEEDED);
     endfunction
 
-    function void check_entry_write(nv_tb_cq_ring r, int slot, logic [255:0] bits, bit error,
+    function void check_entry_write(nv_tb_cq_ring r, int slot, logic [255:0] bits, nv_tb_write_beat_t b,
                                     ref nv_tb_failed_entry beat_failures[$]);
       nv_tb_cqe_t c = unpack_cqe(bits);
+      bit error = b.error;
       string where = $sformatf("cq: engine %0d CQ %0d slot %0d", r.engine, r.cq, slot);
       int next_slot = int'(r.written & (r.size() - 1));
       bit phase = !r.written[r.log_size];
+      r.issued[$sformatf("%0d/%0d/%0d", c.qpn, c.recv, c.index)] = 1;
 
       // Rewrite of an entry whose write failed
       if (r.failed.exists(slot)) begin
@@ -304,6 +343,7 @@ package nv_tb_completions_pkg;
             failures[i].rewritten = 1;
         r.rewrites++;
         if (!error) r.shadow[slot] = bits;
+        else ring_error(r, slot, b);
         return;
       end
 
@@ -318,6 +358,7 @@ package nv_tb_completions_pkg;
         r.written++;
         if (error) begin
           nv_tb_failed_entry f = new;
+          r.failed_index[slot] = (r.written - 1) & 16'hFFFF;
           f.engine = r.engine;
           f.cq = r.cq;
           f.slot = slot;
@@ -339,6 +380,27 @@ package nv_tb_completions_pkg;
       tb_error($sformatf("%s written (QPN %0d %s index %0d %s phase %0d), but the next completion goes to slot %0d",
                          where, c.qpn, c.recv ? "recv" : "send", c.index, status_name(c.status), cqe_phase(bits),
                          next_slot));
+    endfunction
+
+    // RING ERROR
+    // The first rewrite that fails stops the ring at its slot. Failed
+    // entries of other writes still waiting for their rewrite are counted,
+    // since the rule is about those rewrites.
+    function void ring_error(nv_tb_cq_ring r, int slot, nv_tb_write_beat_t b);
+      if (r.in_error) return;
+      r.in_error = 1;
+      r.error_slot = slot;
+      r.error_index = r.failed_index.exists(slot) ? r.failed_index[slot] : 0;
+      r.error_from.push_back(b.answered);
+      r.error_until.push_back(0);
+      r.pending_at_error = 0;
+      foreach (r.failed[other]) begin
+        longint unsigned addr = r.base + other * CQE_BYTES;
+        if (other != slot && !(addr >= b.burst_addr && addr < b.burst_addr + b.burst_beats * LINE_BYTES))
+          r.pending_at_error++;
+      end
+      $display("[%0t] cq: engine %0d CQ %0d in error at slot %0d (index %0d), %0d failed entries of other writes waiting",
+               $time, r.engine, r.cq, slot, r.error_index, r.pending_at_error);
     endfunction
 
     function void drain_snooped();
@@ -608,7 +670,10 @@ package nv_tb_completions_pkg;
         if (producer != (r.written & 16'hFFFF) || (!r.held && r.consumer != (r.written & 16'hFFFF)))
           tb_error($sformatf("%s: engine %0d CQ %0d: CQ_STAT producer %0d, %0d completions written, %0d polled", what,
                              r.engine, r.cq, producer, r.written, r.consumer));
-        if (r.failed.size() != 0)
+        if (r.in_error)
+          tb_error($sformatf("%s: engine %0d CQ %0d is still in error at index %0d", what, r.engine, r.cq,
+                             r.error_index));
+        else if (r.failed.size() != 0)
           tb_error($sformatf("%s: engine %0d CQ %0d has %0d failed entries never written again", what, r.engine, r.cq,
                              r.failed.size()));
       end
@@ -918,6 +983,171 @@ package nv_tb_completions_pkg;
         tb_error($sformatf("cq_write_beat: HI_AXI_ERROR %0d, expected %0d, one a failed write", axi_errors, range.hits));
       $display("figure: cq_write_beat %0d completion writes answered SLVERR, %0d entries in them; completion write beats by entries:%s",
                range.hits, failures.size(), histogram_line());
+    endtask
+
+    // REWRITE FAILS TWICE
+    // Lines 2 and 3 of A's ring answer SLVERR to every completion write, so
+    // the first write to each fails and its rewrite fails too. Writes take 40
+    // cycles, so the second line fails while the first rewrite is still out.
+    // The ring must stop at the first failed rewrite: CQ_STAT shows the
+    // error, CQ_ERR_INDEX that slot's index, no completion write is issued
+    // after that response, software polls every slot below it, and
+    // HI_CQ_ERROR counts the completions of the CQ whose write was never
+    // issued. Software then resets the QPs, sets the ring up again with
+    // CQ_CMD and traffic completes on it.
+    task test_cq_rewrite_fail_twice();
+      int qa[$];
+      int qb[$];
+      int per_queue = 8;
+      int cq = 3;
+      nv_tb_error_range windows[2];
+      nv_tb_cq_ring r;
+      longint unsigned lengths[$];
+      longint unsigned frames;
+      bit overrun;
+      bit error = 0;
+      int unsigned producer;
+      int unsigned error_index;
+      int unsigned later_producer;
+      int unsigned axi_errors;
+      int unsigned cq_errors;
+      int unsigned posted;
+      int unsigned polled;
+      int unsigned issued;
+      int unsigned never_issued;
+      int discarded = 0;
+      int quiet = 0;
+      void'($value$plusargs("CQ_PER_QUEUE=%d", per_queue));
+      for (int i = 0; i < 8; i++) begin
+        qa.push_back(qp_number(150 + i));
+        qb.push_back(qp_number(170 + i));
+      end
+      axi_error_expected[0] = 1;
+      check_packet_count = 0;
+      start_checks();
+      cq_create(1, 0, 10);
+      cq_create(0, cq, 8);
+      r = ring(0, cq);
+      open_pairs(qa, qb, 10, 4, cq, cq, 0);
+      foreach (windows[w]) begin
+        longint unsigned lo = r.base + (2 + w) * LINE_BYTES;
+        get_store(0).add_error_range(lo, lo + LINE_BYTES, 1, CPL_WRITE_ID);
+        windows[w] = get_store(0).err_ranges[$];
+      end
+
+      // Receives at B, then every send of A at once
+      foreach (qb[i]) begin
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(1024);
+        post_batch(1, qb[i], 1, lengths);
+      end
+      settle();
+      foreach (qa[i]) begin
+        lengths.delete();
+        for (int m = 0; m < per_queue; m++) lengths.push_back(rand_range(0, 1024));
+        post_batch(0, qa[i], 0, lengths);
+      end
+
+      // Software sees the error
+      for (int waited = 0; !error && waited < 100000; waited += 64) begin
+        repeat (64) @(tick);
+        hosts[0].cq_state(cq, overrun, error, producer, error_index);
+      end
+      if (!error) begin
+        tb_error($sformatf("cq_rewrite_fail_twice: CQ_STAT of CQ %0d shows no error after %0d failed completion writes",
+                           cq, windows[0].hits + windows[1].hits));
+        return;
+      end
+
+      // Traffic stops, then every QP is reset
+      while (quiet < 3000) begin
+        frames = links[0].frames + links[1].frames;
+        repeat (100) @(tick);
+        quiet = links[0].frames + links[1].frames == frames ? quiet + 100 : 0;
+      end
+      foreach (qa[i]) begin
+        int state = QP_STATE_DRAINING;
+        int status;
+        for (int waited = 0; state == QP_STATE_DRAINING && waited < 100000; waited += 64) begin
+          host_qp_state(0, qa[i], state, status);
+          if (state == QP_STATE_DRAINING) repeat (64) @(tick);
+        end
+        if (state == QP_STATE_DRAINING)
+          tb_error($sformatf("cq_rewrite_fail_twice: QP %0d of A still draining with its ring in error", qa[i]));
+        host_qp_reset(0, qa[i]);
+      end
+      foreach (qa[i]) wait_qp_state(0, qa[i], QP_STATE_RESET);
+      foreach (qb[i]) host_qp_reset(1, qb[i]);
+      foreach (qb[i]) wait_qp_state(1, qb[i], QP_STATE_RESET);
+      foreach (qb[i]) wait_qp_idle(1, qb[i]);
+      repeat (500) @(tick);
+      drain_snooped();
+
+      // The ring as software and the tap see it
+      hosts[0].cq_state(cq, overrun, error, later_producer, error_index);
+      counter(0, "HI_AXI_ERROR", axi_errors);
+      counter(0, "HI_CQ_ERROR", cq_errors);
+      posted = r.posted;
+      polled = r.completed;
+      issued = r.issued.size();
+      never_issued = posted - issued;
+      $display("figure: cq_rewrite_fail_twice %0d and %0d completion writes to lines 2 and 3 answered SLVERR; ring stopped at slot %0d (index %0d) with %0d failed entries of other writes waiting; %0d completions posted, %0d issued, %0d polled; CQ_STAT error %0d producer %0d, CQ_ERR_INDEX %0d, HI_CQ_ERROR %0d, HI_AXI_ERROR %0d",
+               windows[0].hits, windows[1].hits, r.error_slot, r.error_index, r.pending_at_error, posted, issued, polled,
+               error, later_producer, error_index, cq_errors, axi_errors);
+      if (!r.in_error) tb_error("cq_rewrite_fail_twice: the tap saw no rewrite fail");
+      if (windows[0].hits < 2 || windows[1].hits < 1)
+        tb_error($sformatf("cq_rewrite_fail_twice: %0d writes to line 2 and %0d to line 3 failed, expected a write and its rewrite on line 2 and at least a write on line 3",
+                           windows[0].hits, windows[1].hits));
+      if (r.pending_at_error == 0)
+        tb_error("cq_rewrite_fail_twice: no failed entry of a second write was waiting for its rewrite when the first rewrite failed");
+      if (!error || error_index != r.error_index)
+        tb_error($sformatf("cq_rewrite_fail_twice: CQ_STAT error %0d and CQ_ERR_INDEX %0d, expected 1 and the index %0d of slot %0d",
+                           error, error_index, r.error_index, r.error_slot));
+      if (later_producer != producer)
+        tb_error($sformatf("cq_rewrite_fail_twice: CQ_STAT producer moved from %0d to %0d with the ring in error", producer,
+                           later_producer));
+      if (r.consumer != r.error_index)
+        tb_error($sformatf("cq_rewrite_fail_twice: software polled up to index %0d, the ring stopped at %0d", r.consumer,
+                           r.error_index));
+      if (never_issued == 0) tb_error("cq_rewrite_fail_twice: every completion of the CQ was issued, so none was counted");
+      if (cq_errors != never_issued)
+        tb_error($sformatf("cq_rewrite_fail_twice: HI_CQ_ERROR %0d, expected %0d (%0d completions of CQ %0d, %0d issued)",
+                           cq_errors, never_issued, posted, cq, issued));
+      if (axi_errors != windows[0].hits + windows[1].hits)
+        tb_error($sformatf("cq_rewrite_fail_twice: HI_AXI_ERROR %0d, expected %0d, one a failed write", axi_errors,
+                           windows[0].hits + windows[1].hits));
+      hi_cq_error_expected[0] = cq_errors;
+
+      // Software gives up the entries past the error and sets the ring up again
+      foreach (qa[i]) begin
+        discarded += model.discard_pending(0, qa[i]);
+        hosts[0].rings[qa[i]].sq_outstanding = 0;
+        hosts[0].rings[qa[i]].rq_outstanding = 0;
+        taken.delete(qa[i]);
+      end
+      if (discarded != posted - polled)
+        tb_error($sformatf("cq_rewrite_fail_twice: the model gave up %0d entries, %0d posted and %0d polled", discarded,
+                           posted, polled));
+      get_store(0).err_ranges.delete();
+      cq_restart(r);
+      hosts[0].cq_state(cq, overrun, error, producer, error_index);
+      if (overrun || error || error_index != 0 || producer != 0)
+        tb_error($sformatf("cq_rewrite_fail_twice: after CQ_CMD overrun %0d error %0d CQ_ERR_INDEX %0d producer %0d, expected all zero",
+                           overrun, error, error_index, producer));
+
+      // The ring works again
+      open_pairs(qa, qb, 10, 4, cq, cq, 0);
+      for (int m = 0; m < 4 * qa.size(); m++) begin
+        int i = m % qa.size();
+        int src = m / qa.size() % 2;
+        send_message(src, src == 0 ? qa[i] : qb[i], src == 0 ? qb[i] : qa[i], rand_range(0, 3000), 0);
+      end
+      wait_idle("cq_rewrite_fail_twice reopened");
+      repeat (500) @(tick);
+      drain_snooped();
+      check_rings("cq_rewrite_fail_twice");
+      $display("figure: cq_rewrite_fail_twice %0d completions polled on CQ %0d after CQ_CMD;%s", r.completed, cq,
+               ring_line());
     endtask
 
     // DEEP QUEUES
@@ -1337,6 +1567,8 @@ package nv_tb_completions_pkg;
         end
       hosts[e].cqs.delete();
       links[e].data_frames = 0;
+      links[e].ack_frames = 0;
+      links[e].frames = 0;
       links[e].retransmitted = 0;
       links[e].seen_psn.delete();
       links[1 - e].bad_frames = 0;
@@ -1353,6 +1585,7 @@ package nv_tb_completions_pkg;
       r.clear();
       r.held = 0;
       cq_command(r);
+      if (r.error_until.size() != 0 && r.error_until[$] == 0) r.error_until[$] = $realtime;
       h.base = r.base;
       h.log = r.log_size;
       h.consumer = 0;
@@ -1365,6 +1598,7 @@ package nv_tb_completions_pkg;
         "cq_ring_wrap":    test_cq_ring_wrap();
         "cq_overrun_lines": test_cq_overrun_lines();
         "cq_write_beat":   test_cq_write_beat();
+        "cq_rewrite_fail_twice": test_cq_rewrite_fail_twice();
         "cq_wr_id_deep":   test_cq_wr_id_deep();
         "cq_rate":         test_cq_rate();
         "cq_index_wrap":   test_cq_index_wrap();

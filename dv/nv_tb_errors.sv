@@ -342,6 +342,8 @@ package nv_tb_errors_pkg;
       foreach (hosts[e].cqs[cq]) get_store(e).close_region(hosts[e].cqs[cq].region);
       hosts[e].cqs.delete();
       links[e].data_frames = 0;
+      links[e].ack_frames = 0;
+      links[e].frames = 0;
       links[e].retransmitted = 0;
       links[e].seen_psn.delete();
       links[1 - e].bad_frames = 0;
@@ -727,8 +729,8 @@ package nv_tb_errors_pkg;
       reg_entry_t map[$];
       logic [31:0] value;
       logic [31:0] patterns[3] = '{32'hFFFF_FFFF, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
-      logic [15:0] unmapped[$] = '{16'h008, 16'h00C, 16'h040, 16'h0FC, 16'h13C, 16'h17C, 16'h198, 16'h1FC, 16'h20C,
-                                   16'h3FC, 16'h470, 16'h7FC, 16'h1000, 16'h4000, 16'h4400, 16'h8000, 16'h812C,
+      logic [15:0] unmapped[$] = '{16'h008, 16'h00C, 16'h040, 16'h0FC, 16'h13C, 16'h17C, 16'h19C, 16'h1FC, 16'h20C,
+                                   16'h3FC, 16'h478, 16'h7FC, 16'h1000, 16'h4000, 16'h4400, 16'h8000, 16'h812C,
                                    16'hFFFC};
       nv_tb_axil_req first_read;
       nv_tb_axil_req first_write;

@@ -188,6 +188,7 @@ package nv_tb_host_pkg;
       reg_read(REG_QP_CMD_STATUS, status);
       unlock();
       accepted = status[0] && !status[1];
+      if (accepted) model.left_ready[ENGINE] = 1;
       if (status[0] == status[1])
         tb_error($sformatf("host%0d: QP_CMD_STATUS 0x%0h after resetting QP %0d", ENGINE, status, qpn));
       if (accepted != expect_accept)
@@ -331,6 +332,22 @@ package nv_tb_host_pkg;
       unlock();
       overrun = value[0];
       producer = value[31:16];
+    endtask
+
+    // Overrun and error flags, producer, and the index where the error stopped the ring
+    task cq_state(input int cq, output bit overrun, output bit error, output int unsigned producer,
+                  output int unsigned error_index);
+      logic [31:0] value;
+      logic [31:0] index;
+      lock();
+      reg_write(REG_CQ_STAT_SEL, cq);
+      reg_read(REG_CQ_STAT, value);
+      reg_read(REG_CQ_ERR_INDEX, index);
+      unlock();
+      overrun = value[0];
+      error = value[1];
+      producer = value[31:16];
+      error_index = index;
     endtask
 
     function int unsigned cq_consumer(int cq);

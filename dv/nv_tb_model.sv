@@ -84,6 +84,7 @@ package nv_tb_model_pkg;
     int              failed_completion[string];   // status of the rewrite, by engine/QPN/recv/index
     bit              completion_failed_qp[string]; // a completion write failed since the open, by engine/QPN
     int              readback_errors[2];          // wr_id reads answered with an error
+    bit              left_ready[2];               // a QP of the engine was reset or drained
 
     function new();
       for (int e = 0; e < 2; e++) cfg[e] = new;
@@ -181,6 +182,24 @@ package nv_tb_model_pkg;
     function void expect_drain(int engine, int qpn, int reason);
       nv_tb_qp qp = find(engine, qpn);
       qp.drain = reason;
+      left_ready[engine] = 1;
+    endfunction
+
+    // Entries whose completion a ring in error never wrote: software gives
+    // them up once the QP is in reset, and their receive buffers are free
+    function int discard_pending(int engine, int qpn);
+      nv_tb_qp qp = find(engine, qpn);
+      int count;
+      if (qp == null) return 0;
+      count = qp.sq_pending.size() + qp.rq_pending.size();
+      foreach (qp.sq_pending[i]) failed_completion.delete(entry_key(engine, qpn, 0, qp.sq_pending[i].index));
+      foreach (qp.rq_pending[i]) begin
+        failed_completion.delete(entry_key(engine, qpn, 1, qp.rq_pending[i].index));
+        get_store(engine).close_region(qp.rq_pending[i].region);
+      end
+      qp.sq_pending.delete();
+      qp.rq_pending.delete();
+      return count;
     endfunction
 
     // FAILED TRANSFERS
@@ -197,6 +216,7 @@ package nv_tb_model_pkg;
 
     function void error_drain(nv_tb_qp qp);
       if (qp.drain == DRAIN_NONE) qp.drain = ST_DMA_ERROR;
+      left_ready[qp.engine] = 1;
     endfunction
 
     function void completion_write_failed(int engine, logic [255:0] bits, int rewrite_status);
@@ -632,6 +652,7 @@ package nv_tb_model_pkg;
     int              beats;
     logic [1023:0]   data[$];
     logic [127:0]    strb[$];
+    realtime         issued;      // time the address was accepted
   } nv_tb_burst_t;
 
   // The tap reports each write burst to the model and then to every listener
@@ -720,7 +741,7 @@ module nv_tb_mem_tap
             int status = qp_seen.exists(qpn) || m.completion_failed_qp.exists($sformatf("%0d/%0d", ENGINE, qpn)) ||
                          drain_entry(bits) ? int'(bits[135:128]) : ST_DMA_ERROR;
 
-            // A rewrite that fails leaves its slot unwritten and takes no turn
+            // A rewrite that fails puts its ring in error and takes no turn
             if (m.failed_completion.exists(m.entry_key(ENGINE, qpn, bits[136], bits[111:96]))) continue;
             qp_seen[qpn] = 1;
             m.completion_write_failed(ENGINE, bits, status);
@@ -759,6 +780,7 @@ module nv_tb_mem_tap
         b.id = awid;
         b.addr = {awaddr[63:7], 7'd0};
         b.beats = awlen + 1;
+        b.issued = $realtime;
         addresses.push_back(b);
         foreach (write_listeners[i]) write_listeners[i].address(ENGINE, awid);
       end

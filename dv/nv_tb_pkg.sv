@@ -36,11 +36,12 @@ package nv_tb_pkg;
   localparam logic [15:0] REG_CQ_CMD        = 16'h18C;
   localparam logic [15:0] REG_CQ_STAT_SEL   = 16'h190;
   localparam logic [15:0] REG_CQ_STAT       = 16'h194;
+  localparam logic [15:0] REG_CQ_ERR_INDEX  = 16'h198;
   localparam logic [15:0] REG_SQ_DOORBELL   = 16'h200;
   localparam logic [15:0] REG_RQ_DOORBELL   = 16'h204;
   localparam logic [15:0] REG_CQ_DOORBELL   = 16'h208;
   localparam logic [15:0] REG_COUNTER_BASE  = 16'h400;
-  localparam int          NUM_COUNTERS      = 28;
+  localparam int          NUM_COUNTERS      = 30;
 
   localparam logic [31:0] ID_VALUE = 32'h4E56_0100;
 
@@ -80,7 +81,7 @@ package nv_tb_pkg;
       "PP_STALE_TIMEOUT", "PP_NOT_READY", "PP_TIMEOUTS", "PP_RETX_REQ",
       "TX_DATA_PKTS", "TX_RETX_PKTS", "TX_ACK_PKTS", "TX_RETX_DROPPED",
       "HI_DB_IGNORED", "HI_CQ_OVERRUN", "HI_AXI_ERROR", "HI_CMD_REFUSED",
-      "EV_ENQUEUED", "EV_WAIT_FULL"};
+      "EV_ENQUEUED", "EV_WAIT_FULL", "TX_NOT_READY", "HI_CQ_ERROR"};
     return names[index];
   endfunction
 

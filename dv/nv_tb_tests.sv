@@ -34,6 +34,7 @@ package nv_tb_tests_pkg;
     longint unsigned wr_id_serial;
     int cmd_refused_expected[2];
     int pl_length_error_min[2];
+    int hi_cq_error_expected[2];
     bit check_packet_count = 1;
     bit check_retx_ratio = 0;
 
@@ -539,6 +540,17 @@ package nv_tb_tests_pkg;
           counters[counter_index("RX_BAD_FLAG")] + counters[counter_index("RX_FIFO_FULL")] < bad_frames)
         tb_error($sformatf("engine %0d RX_BAD_FLAG is %0d, the link flagged %0d frames", e,
                            counters[counter_index("RX_BAD_FLAG")], bad_frames));
+      if (counters[counter_index("TX_DATA_PKTS")] + counters[counter_index("TX_RETX_PKTS")] +
+          counters[counter_index("TX_ACK_PKTS")] != links[e].frames)
+        tb_error($sformatf("engine %0d TX_DATA_PKTS + TX_RETX_PKTS + TX_ACK_PKTS is %0d, the link saw %0d frames", e,
+                           counters[counter_index("TX_DATA_PKTS")] + counters[counter_index("TX_RETX_PKTS")] +
+                           counters[counter_index("TX_ACK_PKTS")], links[e].frames));
+      if (!model.left_ready[e] && counters[counter_index("TX_NOT_READY")] != 0)
+        tb_error($sformatf("engine %0d TX_NOT_READY is %0d, and no QP of it left ready", e,
+                           counters[counter_index("TX_NOT_READY")]));
+      if (counters[counter_index("HI_CQ_ERROR")] != hi_cq_error_expected[e])
+        tb_error($sformatf("engine %0d HI_CQ_ERROR is %0d, expected %0d", e, counters[counter_index("HI_CQ_ERROR")],
+                           hi_cq_error_expected[e]));
       if (counters[counter_index("HI_CQ_OVERRUN")] != 0)
         tb_error($sformatf("engine %0d counted %0d CQ overruns, the host never let a ring fill", e,
                            counters[counter_index("HI_CQ_OVERRUN")]));
@@ -555,15 +567,17 @@ package nv_tb_tests_pkg;
     task check_cqs(input int e);
       int cq_list[$];
       bit overrun;
+      bit error;
       int unsigned producer;
       int unsigned consumer;
+      int unsigned error_index;
       foreach (hosts[e].cqs[cq]) cq_list.push_back(cq);
       foreach (cq_list[i]) begin
-        hosts[e].cq_stat(cq_list[i], overrun, producer);
+        hosts[e].cq_state(cq_list[i], overrun, error, producer, error_index);
         consumer = hosts[e].cq_consumer(cq_list[i]);
-        if (overrun || producer != consumer)
-          tb_error($sformatf("engine %0d CQ %0d: overrun %0d, producer %0d, host consumed %0d", e, cq_list[i],
-                             overrun, producer, consumer));
+        if (overrun || error || error_index != 0 || producer != consumer)
+          tb_error($sformatf("engine %0d CQ %0d: overrun %0d, error %0d at index %0d, producer %0d, host consumed %0d",
+                             e, cq_list[i], overrun, error, error_index, producer, consumer));
       end
     endtask
 

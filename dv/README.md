@@ -18,7 +18,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
 | `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
-| `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, and an engine reset with completion writes open |
+| `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, an engine reset with completion writes open, and a ring stopped by failed rewrites and set up again |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
@@ -33,7 +33,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 
 ## Checks
 
-- Completions: every field of every entry, in work-entry order per queue, exactly once. Entries that never complete and completions that arrive during the quiet time at the end are errors. Each ring's `CQ_STAT` must show no overrun and the producer index the host consumed.
+- Completions: every field of every entry, in work-entry order per queue, exactly once. Entries that never complete and completions that arrive during the quiet time at the end are errors. Each ring's `CQ_STAT` must show no overrun, no error, a zero `CQ_ERR_INDEX` and the producer index the host consumed.
 - Receive buffers: compared when the receive completion is polled, and again when the matching send completion is polled (the send completes only after the data is in the peer's memory). Memory applies a write when its response leaves, so a completion written before its data's response shows as missing data.
 - Writes: every written byte must fall in a completion ring or in a posted receive buffer whose completion has not been polled yet.
 - Send buffers are overwritten once their OK completion is polled (messages up to 1 MB), so a late read would deliver wrong data.
@@ -41,7 +41,8 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 - AXI: burst size, type, alignment, length and 4 KB rule, ID map, WLAST, full middle strobes, RREADY and BREADY high when data is offered.
 - Streams: TKEEP rules on TX, `rx_tready` never low once it has risen.
 - Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it.
-- Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made.
+- Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts and their sum with `TX_ACK_PKTS` against the link's frames, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made, `HI_CQ_ERROR` against the count the test expects (zero unless a ring went into error), and `TX_NOT_READY` zero unless a QP of the engine was reset or drained.
+- Ring error: once a rewrite fails, no completion write to that ring may have its address accepted after the error response, until `CQ_CMD` sets the ring up again.
 
 ## Plusargs
 
@@ -86,6 +87,8 @@ Where the documents leave a choice open, the model takes the one below.
 - When the QP's DMA_ERROR went to a receive entry, no send of the QP carries DMA_ERROR, so the drain gives DMA_ERROR to the oldest send not yet completed, and a send that failed in the same write but was written again with OK counts as completed. The QP then has one DMA_ERROR on each queue.
 - The rule is applied to each failed write on its own. Two failed writes that hold entries of one QP give it a DMA_ERROR from each, although the specification says a QP never gets a second error completion from the completion writer. No test of `tests.list` fails more than one completion write, so this reading is not exercised.
 - A rewrite that fails as well is not counted among the entries of its write, because it is never written again. The next entry of its QP in that write takes the DMA_ERROR.
+- A rewrite that fails puts its ring in error, and `CQ_ERR_INDEX` must then hold the ring index of the lowest slot in the first rewrite burst answered with an error. The ring index of a slot is the count of new slots written before it since `CQ_CMD`.
+- The completions of a CQ in error whose write was never issued are its completions since `CQ_CMD` (one for each work entry posted on its queues, every QP being reset before the ring is set up again) less the distinct entries in completion writes to the ring whose address was accepted. An entry whose first write failed and whose rewrite was never issued counts as issued, whatever happened to its rewrite.
 - Read data of different IDs is not interleaved beat by beat unless `+AXI_INTERLEAVE=1`. AXI4 allows it, but the interface document does not say whether the engine takes it.
 - The backpressure test leaves gaps inside received frames (`+LINK_BUBBLE_PCT`). AXI4-Stream allows them and the interface document does not exclude them.
 

@@ -7,6 +7,7 @@ package nv_tb_axil_pkg;
   // Register accesses of one engine, carried out by the nv_tb_axil module
   class nv_tb_axil_master;
     int engine;
+    realtime last_read_time;    // response of the latest read
 
     function new(int engine);
       this.engine = engine;
@@ -34,6 +35,7 @@ package nv_tb_axil_pkg;
       request.addr = addr;
       access(request);
       data = request.data;
+      last_read_time = request.done_time;
       if (request.resp !== expect_resp)
         tb_error($sformatf("axil%0d: read of 0x%03h answered %0d, expected %0d", engine, addr, request.resp,
                            expect_resp));
@@ -154,6 +156,7 @@ module nv_tb_axil
           if (bvalid && bready) begin
             current.resp = bresp;
             current.done = 1;
+            current.done_time = $realtime;
             bready <= 1'b0;
             state = IDLE;
           end else begin
@@ -174,6 +177,7 @@ module nv_tb_axil
             current.data = rdata;
             current.resp = rresp;
             current.done = 1;
+            current.done_time = $realtime;
             rready <= 1'b0;
             state = IDLE;
           end else begin

@@ -27,6 +27,19 @@ package nv_tb_link_pkg;
     endfunction
   endclass
 
+  // Sees the first beat of every frame the transmit stream takes, and the
+  // first and last beat of every frame the receive stream takes
+  class nv_tb_stream_watch;
+    virtual function void first_beat(int src, logic [1023:0] data);
+    endfunction
+
+    virtual function void rx_first(int src, const ref byte unsigned bytes[$]);
+    endfunction
+
+    virtual function void rx_last(int src, const ref byte unsigned bytes[$]);
+    endfunction
+  endclass
+
   // One direction of the link: faults, counts and capture
   class nv_tb_link_dir;
     int src;
@@ -47,6 +60,7 @@ package nv_tb_link_pkg;
     frame_t flight[$];
     frame_t held[$];
     nv_tb_link_filter filter;
+    nv_tb_stream_watch watches[$];
     bit seen_psn[int][int];
 
     longint unsigned frames;
@@ -309,6 +323,7 @@ module nv_tb_link_path
           tb_error($sformatf("link%0d: TX beat before the last has TKEEP %h", SRC, tx_tkeep));
         if (tx_tlast && (count == 0 || tx_tkeep != (129'(1) << count) - 1))
           tb_error($sformatf("link%0d: TX last beat has TKEEP %h, not a run from lane 0", SRC, tx_tkeep));
+        if (current.size() == 0) foreach (link.watches[i]) link.watches[i].first_beat(SRC, tx_tdata);
         for (int i = 0; i < count; i++) current.push_back(tx_tdata[8*i +: 8]);
         if (tx_tlast) link.frame_done(current);
       end
@@ -333,10 +348,12 @@ module nv_tb_link_path
       else if (tready_seen) tb_error($sformatf("link%0d: rx_tready low after it was high (MAC back-pressured)", SRC));
       if (rx_tvalid) begin
         if (!rx_tready) tb_error($sformatf("link%0d: RX beat presented while rx_tready is low", SRC));
+        if (beat == 0) foreach (link.watches[i]) link.watches[i].rx_first(SRC, presenting.bytes);
         beat++;
         if (rx_tlast) begin
           busy = 0;
           link.delivered++;
+          foreach (link.watches[i]) link.watches[i].rx_last(SRC, presenting.bytes);
         end
       end
       rx_tvalid <= 1'b0;

@@ -129,6 +129,7 @@ package nv_tb_pkg;
     logic [1:0]  resp;
     bit          no_delay;
     bit          done;
+    realtime     done_time;      // handshake of the response
   endclass
 
   nv_tb_axil_req axil_queue[2][$];

@@ -181,6 +181,48 @@ package nv_tb_recovery_pkg;
     endfunction
   endclass
 
+  // Drops every data frame of A to one QP of B, so the sender hears nothing
+  class nv_tb_silence_filter extends nv_tb_link_filter;
+    int dest_qpn;
+    int dropped;
+
+    function new(int dest_qpn);
+      this.dest_qpn = dest_qpn;
+    endfunction
+
+    virtual function int judge(int src, const ref byte unsigned bytes[$], input bit is_data, input bit is_ack,
+                               input int dest_qpn, input int psn);
+      if (src != 0 || !is_data || dest_qpn != this.dest_qpn) return LINK_PASS;
+      dropped++;
+      return LINK_DROP;
+    endfunction
+  endclass
+
+  // First beats on A's transmit stream of frames to one QP of B
+  class nv_tb_qp_tx_watch extends nv_tb_stream_watch;
+    int              dest_qpn;
+    logic [31:0]     dest_ip;
+    realtime         starts[$];
+
+    function new(int dest_qpn, logic [31:0] dest_ip);
+      this.dest_qpn = dest_qpn;
+      this.dest_ip = dest_ip;
+    endfunction
+
+    // Engines send no VLAN tag and IHL 5
+    virtual function void first_beat(int src, logic [1023:0] data);
+      logic [31:0] ip = {data[8*30 +: 8], data[8*31 +: 8], data[8*32 +: 8], data[8*33 +: 8]};
+      logic [23:0] qpn = {data[8*43 +: 8], data[8*44 +: 8], data[8*45 +: 8]};
+      if (src == 0 && ip == dest_ip && qpn == 24'(dest_qpn)) starts.push_back($realtime);
+    endfunction
+
+    function int after(realtime moment);
+      int count = 0;
+      foreach (starts[i]) if (starts[i] > moment) count++;
+      return count;
+    endfunction
+  endclass
+
   // RECOVERY TESTS
   class nv_tb_recovery extends nv_tb_errors;
     bit check_event_balance;
@@ -202,7 +244,7 @@ package nv_tb_recovery_pkg;
         "burst_full_window", "burst_psn_wrap", "burst_tail_ack": begin
           timer_defaults(16, 64);
         end
-        "tx_pause_timeout": begin
+        "tx_pause_timeout", "tx_pause_reset": begin
           timer_defaults(16, 64, 1);
         end
         default: ;
@@ -885,6 +927,131 @@ package nv_tb_recovery_pkg;
         host_qp_reset(1, 71);
         wait_idle("tx_pause_timeout");
       end
+      pause_retry_limit(qp_number(72), qp_number(73));
+    endtask
+
+    // QP NO LONGER READY DURING A PAUSE
+    // Polls QP_STAT until a read shows the QP no longer ready and gives the
+    // time of that read's response. After a reset the QP may read reset
+    // already, its drain finished.
+    task wait_not_ready(input string what, input int e, input int qpn, input bit reset, output realtime moment);
+      int state = QP_STATE_READY;
+      int status;
+      moment = 0;
+      for (int waited = 0; waited < 200000; waited++) begin
+        hosts[e].qp_state(qpn, state, status);
+        if (state == QP_STATE_DRAINING || state == QP_STATE_ERROR || (reset && state == QP_STATE_RESET)) begin
+          moment = hosts[e].axil.last_read_time;
+          $display("[%0t] %s: QP_STAT of QP %0d reads state %0d, response at %0t", $time, what, qpn, state, moment);
+          return;
+        end
+        @(tick);
+      end
+      tb_error($sformatf("%s: QP %0d of engine %0d still ready", what, qpn, e));
+    endtask
+
+    // The drain may end during the pause, since the frames it waits for are
+    // dropped, but the pause is not held for ever if it does not
+    task hold_pause(input int e, input int qpn, input int target);
+      int state = QP_STATE_DRAINING;
+      int status;
+      for (int waited = 0; waited < 20000 && state != target; waited += 64) begin
+        repeat (64) @(tick);
+        host_qp_state(e, qpn, state, status);
+      end
+    endtask
+
+    // The pause ends, then no frame of the QP may have started after the
+    // read, and the transmit counters add up to the link's frames. How many
+    // frames were dropped depends on how far the generator's reads and
+    // framer had got with the QP when it left ready (read latency, staging
+    // and the resends a timeout added), which the model does not follow, so
+    // TX_NOT_READY is only held to at least one.
+    task check_not_ready_sends(input string what, input nv_tb_qp_tx_watch watch, input realtime moment);
+      int unsigned counts[NUM_COUNTERS];
+      int unsigned sent;
+      int late = watch.after(moment);
+      links[0].tx_paused = 0;
+      repeat (3000) @(tick);
+      hosts[0].read_counters(counts);
+      sent = counts[counter_index("TX_DATA_PKTS")] + counts[counter_index("TX_RETX_PKTS")] +
+             counts[counter_index("TX_ACK_PKTS")];
+      late = watch.after(moment);
+      $display("figure: %s frames of the QP started: %0d in all, %0d after the QP_STAT read; TX_NOT_READY %0d; TX_DATA_PKTS + TX_RETX_PKTS + TX_ACK_PKTS %0d, link frames %0d",
+               what, watch.starts.size(), late, counts[counter_index("TX_NOT_READY")], sent, links[0].frames);
+      if (late != 0)
+        tb_error($sformatf("%s: %0d frames of the QP started on A's transmit stream after the QP_STAT read at %0t that showed it no longer ready (first at %0t)",
+                           what, late, moment, watch.starts[watch.starts.size() - late]));
+      if (counts[counter_index("TX_NOT_READY")] == 0)
+        tb_error($sformatf("%s: TX_NOT_READY is 0, but frames of the QP were held by the pause", what));
+      if (sent != links[0].frames)
+        tb_error($sformatf("%s: TX_DATA_PKTS + TX_RETX_PKTS + TX_ACK_PKTS is %0d, the link saw %0d frames", what, sent,
+                           links[0].frames));
+    endtask
+
+    // RETRY LIMIT DURING A PAUSE
+    // Every data frame of the QP is lost on the link, and the pause starts
+    // once they have all left. The first timeout stages a resend behind the
+    // pause, the second passes the retry limit of one, and the resend must
+    // then never start.
+    task pause_retry_limit(input int qpn_a, input int qpn_b);
+      nv_tb_silence_filter filter = new(qpn_b);
+      nv_tb_qp_tx_watch watch = new(qpn_b, IP_B);
+      realtime moment;
+      int unsigned requests;
+      int unsigned later_requests;
+      string what = "tx_pause_timeout retry limit";
+      open_pair(qpn_a, qpn_b, 12, 24'h00D000, 24'h00C000);
+      for (int m = 0; m < 4; m++) recv(1, qpn_b, 4096);
+      settle();
+      set_filter(filter);
+      links[0].watches.push_back(watch);
+      model.expect_drain(0, qpn_a, ST_RETRY_EXCEEDED);
+      for (int m = 0; m < 4; m++) send(0, qpn_a, 4096);
+      while (filter.dropped < 4) @(tick);
+      links[0].tx_paused = 1;
+      read_counter(0, "PP_RETX_REQ", requests);
+      wait_not_ready(what, 0, qpn_a, 0, moment);
+      hold_pause(0, qpn_a, QP_STATE_ERROR);
+      read_counter(0, "PP_RETX_REQ", later_requests);
+      if (later_requests == requests)
+        tb_error($sformatf("%s: no resend was requested during the pause, so none was held", what));
+      check_not_ready_sends(what, watch, moment);
+      wait_qp_state(0, qpn_a, QP_STATE_ERROR);
+      expect_qp_state(0, qpn_a, QP_STATE_ERROR, ST_RETRY_EXCEEDED);
+      host_qp_reset(1, qpn_b);
+      wait_idle(what);
+      set_filter(null);
+    endtask
+
+    // RESET DURING A PAUSE
+    // A full window of sends waits behind the pause when the QP is reset.
+    task test_tx_pause_reset();
+      nv_tb_qp_tx_watch watch;
+      realtime moment;
+      int qpn_a = qp_number(74);
+      int qpn_b = qp_number(75);
+      string what = "tx_pause_reset";
+      watch = new(qpn_b, IP_B);
+      check_packet_count = 0;
+      host_cq_setup(0, 0, 8);
+      host_cq_setup(1, 0, 8);
+      open_pair(qpn_a, qpn_b, 12, 24'h00B000, 24'h00A000);
+      for (int m = 0; m < 16; m++) recv(1, qpn_b, 65536);
+      settle();
+      links[0].watches.push_back(watch);
+      links[0].tx_paused = 1;
+      for (int m = 0; m < 16; m++) send(0, qpn_a, 65536);
+      repeat (2000) @(tick);
+      host_qp_reset(0, qpn_a);
+      wait_not_ready(what, 0, qpn_a, 1, moment);
+      hold_pause(0, qpn_a, QP_STATE_RESET);
+      check_not_ready_sends(what, watch, moment);
+      wait_qp_state(0, qpn_a, QP_STATE_RESET);
+      if (links[0].data_frames >= model.packets_expected[0])
+        tb_error($sformatf("%s: all %0d packets left, so none was held by the pause", what, links[0].data_frames));
+      host_qp_reset(1, qpn_b);
+      wait_idle(what);
     endtask
 
     // ENQUEUE BESIDE THE LAST DEQUEUE
@@ -948,6 +1115,7 @@ package nv_tb_recovery_pkg;
         "burst_psn_wrap":    test_burst_psn_wrap();
         "burst_tail_ack":    test_burst_tail_ack();
         "tx_pause_timeout":  test_tx_pause_timeout();
+        "tx_pause_reset":    test_tx_pause_reset();
         "event_spacing":     test_event_spacing();
         default:             super.run_test();
       endcase

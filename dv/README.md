@@ -10,11 +10,11 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_model.sv` | reference model: completions, receive buffers, wire check of every frame, and the tap on each memory that rebuilds every burst for the model and hands write bursts to listeners |
 | `nv_tb_axil.sv` | AXI4-Lite master: `reg_write`, `reg_read` with response check |
 | `nv_tb_host.sv` | host operations `qp_open`, `post_send`, `post_recv`, `poll_cq`, `qp_error`, `qp_reset`, `cq_setup` |
-| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, and a filter hook with which a test drops, delays or holds chosen frames |
+| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, a filter hook with which a test drops, delays or holds chosen frames, and a watch of the first beat of every transmitted frame and the first and last beat of every received one |
 | `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
 | `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, their link filters, and a monitor of each engine's RX stream and read addresses |
-| `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, and events at every spacing |
+| `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, a QP that reaches its retry limit or is reset during a MAC pause and must start no frame after `QP_STAT` shows it no longer ready, and events at every spacing |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
 | `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |

@@ -25,6 +25,10 @@ package nv_tb_hot_pkg;
   localparam int ACK_SACK = 58;
   localparam int DATA_MSN = 50;
 
+  localparam int CQE_WRITE_ID = 'h30;
+  localparam int QUIET_CPL_CYCLES = 2000;    // receive completion bound of a QP at rest
+  localparam int QUIET_CPL_WRITE_LATENCY = 24;
+
   // a is before b modulo 2^24
   function automatic bit psn_before(logic [23:0] a, logic [23:0] b);
     logic [23:0] difference = a - b;
@@ -185,6 +189,51 @@ package nv_tb_hot_pkg;
       if (missing != 0)
         fail($sformatf("%s: confirms message %0d with %0d of its %0d bytes not in memory (first at offset %0d)",
                        where, k, missing, message.length, first));
+    endfunction
+  endclass
+
+  // RECEIVE COMPLETION TIMES
+  // The last beat of each quiet QP's frame on B's receive stream, the first
+  // beat of every hot frame, and the answered write of each quiet QP's
+  // receive completion in B's memory, in cycles
+  class nv_tb_cpl_timer extends nv_tb_write_listener;
+    int              hot_qpn;
+    bit              quiet[int];
+    longint unsigned frame_end[int];    // by quiet QPN
+    longint unsigned written[int];
+    longint unsigned hot_start;         // first beat of the latest hot frame
+
+    virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
+      if (engine != 1 || burst.id != CQE_WRITE_ID || resp != 2'b00) return;
+      foreach (burst.data[i])
+        for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
+          if (burst.strb[i][CQE_BYTES * k +: CQE_BYTES] == '1) begin
+            logic [255:0] bits = burst.data[i][256 * k +: 256];
+            int qpn = int'(bits[127:112]);
+            if (bits[136] && quiet.exists(qpn) && !written.exists(qpn)) written[qpn] = cycle;
+          end
+    endfunction
+
+    function void rx_first(const ref byte unsigned bytes[$]);
+      if (get_be(bytes, 43, 3) == hot_qpn) hot_start = cycle;
+    endfunction
+
+    function void rx_last(const ref byte unsigned bytes[$]);
+      int qpn = int'(get_be(bytes, 43, 3));
+      if (quiet.exists(qpn) && !frame_end.exists(qpn)) frame_end[qpn] = cycle;
+    endfunction
+  endclass
+
+  // Hands B's receive stream to the timer
+  class nv_tb_stream_watch_hook extends nv_tb_stream_watch;
+    nv_tb_cpl_timer timer;
+
+    virtual function void rx_first(int src, const ref byte unsigned bytes[$]);
+      if (src == 0) timer.rx_first(bytes);
+    endfunction
+
+    virtual function void rx_last(int src, const ref byte unsigned bytes[$]);
+      if (src == 0) timer.rx_last(bytes);
     endfunction
   endclass
 
@@ -441,8 +490,114 @@ package nv_tb_hot_pkg;
       check_watch(name);
     endtask
 
+    // QUIET COMPLETIONS BESIDE A HOT QP
+    // One QP of B takes 64 KB messages at MTU 256 at the wire rate while 16
+    // other QPs each take one single-packet message. Quiet message q follows
+    // the last frame of hot message q within two frames, when the hot QP's
+    // own RX_COMPLETE is most likely held behind its RX_DATA. Every quiet
+    // receive completion must be written within 2,000 cycles of the last
+    // beat of its frame, and so while the hot QP is still receiving: two
+    // more hot messages take about 2,200 cycles. The bound holds at host
+    // write latencies of at most 24 cycles, with the ring and the event
+    // buffer not full.
+    task test_hot_cpl_latency();
+      nv_tb_cpl_timer timer = new;
+      nv_tb_stream_watch_hook hook = new;
+      nv_tb_rx_frame hot[$];
+      nv_tb_rx_frame quiet[$];
+      nv_tb_rx_frame frames[$];
+      int unsigned earlier[NUM_COUNTERS];
+      int unsigned later[NUM_COUNTERS];
+      int unsigned drops;
+      string drop_text;
+      int quiet_qps = 16;
+      int hot_b = qp_number(40);
+      int hot_a = qp_number(41);
+      int quiet_b[$];
+      longint unsigned worst = 0;
+      longint unsigned sum = 0;
+      int timed = 0;
+      int over = 0;
+      int before_end = 0;
+      string name = "hot_cpl_latency";
+      void'($value$plusargs("QUIET_QPS=%d", quiet_qps));
+      if (hot_messages < quiet_qps + 2)
+        tb_error($sformatf("%s: %0d hot messages, at least %0d needed for %0d quiet QPs", name, hot_messages,
+                           quiet_qps + 2, quiet_qps));
+      if (get_store(1).wr_lat_max > QUIET_CPL_WRITE_LATENCY || get_store(1).ready_pct < 100 ||
+          get_store(1).valid_pct < 100)
+        tb_error($sformatf("%s: B's memory answers writes in up to %0d cycles with %0d%% ready and %0d%% valid, the bound needs at most %0d cycles at 100%%",
+                           name, get_store(1).wr_lat_max, get_store(1).ready_pct, get_store(1).valid_pct,
+                           QUIET_CPL_WRITE_LATENCY));
+      start_watch();
+      watch.pace = 0;
+      hook.timer = timer;
+      timer.hot_qpn = hot_b;
+      write_listeners.push_back(timer);
+      links[0].watches.push_back(hook);
+
+      // The hot QP's messages, then one message for each quiet QP
+      host_cq_setup(1, 0, 10);
+      open_receiver(hot_b, hot_a, 8, 6, 0);
+      for (int m = 0; m < hot_messages; m++) begin
+        recv(1, hot_b, 65536);
+        plan_message(hot, hot_b, add_message(hot_b, 65536));
+      end
+      for (int i = 0; i < quiet_qps; i++) begin
+        quiet_b.push_back(qp_number(200 + i));
+        open_receiver(quiet_b[i], qp_number(260 + i), 12, 2, 0);
+        timer.quiet[quiet_b[i]] = 1;
+        recv(1, quiet_b[i], 64);
+        plan_message(quiet, quiet_b[i], add_message(quiet_b[i], rand_range(1, 64)));
+      end
+
+      // Hot messages take 256 frames each
+      foreach (hot[i]) begin
+        frames.push_back(hot[i]);
+        foreach (quiet[q]) if (i == 256 * q + 255 + q % 3) frames.push_back(quiet[q]);
+      end
+      wait_fetch_quiet();
+      read_engine(1, earlier);
+      pace_line_rate(frames, cycle + 2 * INJECT_LEAD);
+      offer(frames);
+      wait_idle(name);
+      repeat (500) @(tick);
+      read_engine(1, later);
+      drop_text = drop_line(later, earlier, drops);
+
+      foreach (quiet_b[i]) begin
+        int qpn = quiet_b[i];
+        longint unsigned latency;
+        if (!timer.frame_end.exists(qpn) || !timer.written.exists(qpn)) begin
+          tb_error($sformatf("%s: quiet QP %0d of B has %s", name, qpn,
+                             timer.frame_end.exists(qpn) ? "no receive completion written" : "no frame received"));
+          continue;
+        end
+        latency = timer.written[qpn] - timer.frame_end[qpn];
+        if (latency > worst) worst = latency;
+        if (latency > QUIET_CPL_CYCLES) over++;
+        if (timer.written[qpn] < timer.hot_start) before_end++;
+        sum += latency;
+        timed++;
+      end
+      $display("figure: %s, %0d hot 64 KB messages at 256 B MTU at the wire rate, %0d quiet QPs: last beat of the quiet frame to its receive completion written mean %0.1f, worst %0d cycles (bound %0d), %0d written before the last hot frame started; write latency %0d to %0d cycles; drops: %s",
+               name, hot_messages, quiet_qps, timed == 0 ? 0.0 : real'(sum) / real'(timed), worst, QUIET_CPL_CYCLES,
+               before_end, get_store(1).wr_lat_min, get_store(1).wr_lat_max, drop_text);
+      if (late_frames != 0) tb_error($sformatf("%s: %0d frames left later than planned", name, late_frames));
+      if (drops != 0) tb_error($sformatf("%s: %0d frames dropped (%s)", name, drops, drop_text));
+      if (over != 0)
+        tb_error($sformatf("%s: %0d quiet receive completions were written more than %0d cycles after their frame (worst %0d)",
+                           name, over, QUIET_CPL_CYCLES, worst));
+      if (before_end < quiet_qps)
+        tb_error($sformatf("%s: %0d of %0d quiet receive completions were written before the hot QP's last frame started",
+                           name, before_end, quiet_qps));
+      check_connection(name, 0, hot_a, 1, 0);
+      check_watch(name);
+    endtask
+
     virtual task run_test();
       case (test_name)
+        "hot_cpl_latency": test_hot_cpl_latency();
         "hot_injected_256": test_hot_injected(8);
         "hot_receive_256": test_hot_receive(8);
         "hot_receive_512": test_hot_receive(9);

@@ -17,7 +17,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, a QP that reaches its retry limit or is reset during a MAC pause and must start no frame after `QP_STAT` shows it no longer ready, and events at every spacing |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
-| `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
+| `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs, and the receive completions of 16 quiet QPs within 2,000 cycles while a hot QP receives at the wire rate) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
 | `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, an engine reset with completion writes open, and a ring stopped by failed rewrites and set up again |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
@@ -71,7 +71,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+CQ_PER_QUEUE=` | 4, 24 | sends a QP of `cq_write_beat`, messages a QP and direction of `cq_engine_reset` |
 | `+CQ_QPS=`, `+CQ_ROUNDS=` | 64, 4 | QP pairs and rounds of four messages of `cq_rate` |
 | `+HOT_MESSAGES=`, `+HOT_PACE=`, `+HOT_MTU_LOG=` | 32, 1, 8 | 64 KB messages of a hot QP, frames released no faster than 200 Gb/s, hot MTU of `hot_quiet` |
-| `+QUIET_QPS=`, `+QUIET_PER_QP=`, `+QUIET_GAP=` | 63, 8, 40 | quiet QPs of `hot_quiet`, their messages each, mean cycles between quiet posts |
+| `+QUIET_QPS=`, `+QUIET_PER_QP=`, `+QUIET_GAP=` | 63 (16 in `hot_cpl_latency`), 8, 40 | quiet QPs of `hot_quiet` and `hot_cpl_latency`, their messages each and mean cycles between quiet posts in `hot_quiet` |
 | `+VERBOSE=1` | 0 | print every completion |
 
 ## Model choices

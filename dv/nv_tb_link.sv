@@ -30,7 +30,7 @@ package nv_tb_link_pkg;
   // Sees the first beat of every frame the transmit stream takes, and the
   // first and last beat of every frame the receive stream takes
   class nv_tb_stream_watch;
-    virtual function void first_beat(int src, logic [1023:0] data);
+    virtual function void first_beat(int src, logic [1023:0] data, realtime offered);
     endfunction
 
     virtual function void rx_first(int src, const ref byte unsigned bytes[$]);
@@ -309,21 +309,29 @@ module nv_tb_link_path
   bit busy;
   int beat;
   bit tready_seen;
+  bit offering;
+  realtime offered;          // first edge at which the beat waiting now was valid
 
   // TX SIDE
   always @(posedge clk or negedge tx_rst_n) begin
     if (!tx_rst_n) begin
       tx_tready <= 1'b0;
       current.delete();
+      offering = 0;
     end else begin
+      if (tx_tvalid && !offering) begin
+        offering = 1;
+        offered = $realtime;
+      end
       if (tx_tvalid && tx_tready) begin
         automatic int count = 0;
+        offering = 0;
         for (int i = 0; i < 128; i++) count += tx_tkeep[i];
         if (!tx_tlast && tx_tkeep != '1)
           tb_error($sformatf("link%0d: TX beat before the last has TKEEP %h", SRC, tx_tkeep));
         if (tx_tlast && (count == 0 || tx_tkeep != (129'(1) << count) - 1))
           tb_error($sformatf("link%0d: TX last beat has TKEEP %h, not a run from lane 0", SRC, tx_tkeep));
-        if (current.size() == 0) foreach (link.watches[i]) link.watches[i].first_beat(SRC, tx_tdata);
+        if (current.size() == 0) foreach (link.watches[i]) link.watches[i].first_beat(SRC, tx_tdata, offered);
         for (int i = 0; i < count; i++) current.push_back(tx_tdata[8*i +: 8]);
         if (tx_tlast) link.frame_done(current);
       end

@@ -203,6 +203,7 @@ package nv_tb_recovery_pkg;
     int              dest_qpn;
     logic [31:0]     dest_ip;
     realtime         starts[$];
+    realtime         offers[$];        // first edge its first beat was valid
 
     function new(int dest_qpn, logic [31:0] dest_ip);
       this.dest_qpn = dest_qpn;
@@ -210,15 +211,24 @@ package nv_tb_recovery_pkg;
     endfunction
 
     // Engines send no VLAN tag and IHL 5
-    virtual function void first_beat(int src, logic [1023:0] data);
+    virtual function void first_beat(int src, logic [1023:0] data, realtime offered);
       logic [31:0] ip = {data[8*30 +: 8], data[8*31 +: 8], data[8*32 +: 8], data[8*33 +: 8]};
       logic [23:0] qpn = {data[8*43 +: 8], data[8*44 +: 8], data[8*45 +: 8]};
-      if (src == 0 && ip == dest_ip && qpn == 24'(dest_qpn)) starts.push_back($realtime);
+      if (src == 0 && ip == dest_ip && qpn == 24'(dest_qpn)) begin
+        starts.push_back($realtime);
+        offers.push_back(offered);
+      end
     endfunction
 
     function int after(realtime moment);
       int count = 0;
       foreach (starts[i]) if (starts[i] > moment) count++;
+      return count;
+    endfunction
+
+    function int offered_before(realtime moment);
+      int count = 0;
+      foreach (starts[i]) if (starts[i] > moment && offers[i] <= moment) count++;
       return count;
     endfunction
   endclass
@@ -980,8 +990,8 @@ package nv_tb_recovery_pkg;
       $display("figure: %s frames of the QP started: %0d in all, %0d after the QP_STAT read; TX_NOT_READY %0d; TX_DATA_PKTS + TX_RETX_PKTS + TX_ACK_PKTS %0d, link frames %0d",
                what, watch.starts.size(), late, counts[counter_index("TX_NOT_READY")], sent, links[0].frames);
       if (late != 0)
-        tb_error($sformatf("%s: %0d frames of the QP started on A's transmit stream after the QP_STAT read at %0t that showed it no longer ready (first at %0t)",
-                           what, late, moment, watch.starts[watch.starts.size() - late]));
+        tb_error($sformatf("%s: %0d frames of the QP started on A's transmit stream after the QP_STAT read at %0t that showed it no longer ready (first at %0t), %0d of them offered since before that read",
+                           what, late, moment, watch.starts[watch.starts.size() - late], watch.offered_before(moment)));
       if (counts[counter_index("TX_NOT_READY")] == 0)
         tb_error($sformatf("%s: TX_NOT_READY is 0, but frames of the QP were held by the pause", what));
       if (sent != links[0].frames)

@@ -68,7 +68,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+AXIL_DELAY_PCT=` | 0 | idle cycles before register valids and readies |
 | `+PCAP=` | off | capture prefix, writes `_a2b.pcap` and `_b2a.pcap` and checks them |
 | `+CQ_MESSAGES=` | 400, 66,560 | messages of `cq_ring_wrap`, zero-length messages of `cq_index_wrap` |
-| `+CQ_PER_QUEUE=` | 4, 24 | sends a QP of `cq_write_beat`, messages a QP and direction of `cq_engine_reset` |
+| `+CQ_PER_QUEUE=` | 4, 24, 8 | sends a QP of `cq_write_beat`, messages a QP and direction of `cq_engine_reset`, sends a QP of `cq_rewrite_fail_twice` |
 | `+CQ_QPS=`, `+CQ_ROUNDS=` | 64, 4 | QP pairs and rounds of four messages of `cq_rate` |
 | `+HOT_MESSAGES=`, `+HOT_PACE=`, `+HOT_MTU_LOG=` | 32, 1, 8 | 64 KB messages of a hot QP, frames released no faster than 200 Gb/s, hot MTU of `hot_quiet` |
 | `+QUIET_QPS=`, `+QUIET_PER_QP=`, `+QUIET_GAP=` | 63 (16 in `hot_cpl_latency`), 8, 40 | quiet QPs of `hot_quiet` and `hot_cpl_latency`, their messages each and mean cycles between quiet posts in `hot_quiet` |

@@ -85,7 +85,7 @@ Where the documents leave a choice open, the model takes the one below.
 - Of the entries of one failed completion write, the first of each QP is written again with DMA_ERROR and every other one with its own status. We take "each QP" to mean the QP, not each of its queues, because the rule is there so that a QP gets no second error completion from the completion writer. A send and a receive of one QP in the same failed write therefore give one DMA_ERROR, on whichever comes first in the line.
 - A drain entry (FLUSHED, or the RETRY_EXCEEDED the drain gives the oldest send) keeps its status when it is written again, also as the QP's first entry in the write, and then no entry of that QP in that write takes DMA_ERROR. The drain order puts every drain entry of a QP behind its other completions, so a QP's first entry is a drain entry only when all of its entries in the write are. A send whose own status is DMA_ERROR is written again with DMA_ERROR in either reading.
 - When the QP's DMA_ERROR went to a receive entry, no send of the QP carries DMA_ERROR, so the drain gives DMA_ERROR to the oldest send not yet completed, and a send that failed in the same write but was written again with OK counts as completed. The QP then has one DMA_ERROR on each queue.
-- The rule is applied to each failed write on its own. Two failed writes that hold entries of one QP give it a DMA_ERROR from each, although the specification says a QP never gets a second error completion from the completion writer. No test of `tests.list` fails more than one completion write, so this reading is not exercised.
+- A QP gets one DMA_ERROR from the completion writer. Once a completion write holding an entry of the QP has failed, the entries of the QP in a later failed write are written again with their own status, until the QP is opened again. Only `cq_rewrite_fail_twice` fails more than one completion write, and whether its two writes share a QP depends on the run.
 - A rewrite that fails as well is not counted among the entries of its write, because it is never written again. The next entry of its QP in that write takes the DMA_ERROR.
 - A rewrite that fails puts its ring in error, and `CQ_ERR_INDEX` must then hold the ring index of the lowest slot in the first rewrite burst answered with an error. The ring index of a slot is the count of new slots written before it since `CQ_CMD`.
 - The completions of a CQ in error whose write was never issued are its completions since `CQ_CMD` (one for each work entry posted on its queues, every QP being reset before the ring is set up again) less the distinct entries in completion writes to the ring whose address was accepted. An entry whose first write failed and whose rewrite was never issued counts as issued, whatever happened to its rewrite.

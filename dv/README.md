@@ -10,15 +10,15 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_model.sv` | reference model: completions, receive buffers, wire check of every frame, and the tap on each memory that rebuilds every burst for the model and hands write bursts to listeners |
 | `nv_tb_axil.sv` | AXI4-Lite master: `reg_write`, `reg_read` with response check |
 | `nv_tb_host.sv` | host operations `qp_open`, `post_send`, `post_recv`, `poll_cq`, `qp_error`, `qp_reset`, `cq_setup` |
-| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, and a filter hook with which a test drops, delays or holds chosen frames |
+| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, a filter hook with which a test drops, delays or holds chosen frames, and a watch of the first beat of every transmitted frame and the first and last beat of every received one |
 | `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
 | `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, a resend dropped at issue, their link filters, and a monitor of each engine's RX stream and read addresses |
-| `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, and events at every spacing |
+| `nv_tb_recovery.sv` | tests of recovery corners: a timeout against the last ACK, late duplicates, timer expiry into a full event buffer, a skipped RX_COMPLETE, the retry limit with transfers in flight, loss bursts, a MAC pause before the first packet, a QP that reaches its retry limit or is reset during a MAC pause and must start no frame after `QP_STAT` shows it no longer ready, and events at every spacing |
 | `nv_tb_scale.sv` | rate tests at host latency (line rate, data under ACK load, resends of 16 QPs at once) and the burst of DMA errors |
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
-| `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
-| `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, and an engine reset with completion writes open |
+| `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs, and the receive completions of 16 quiet QPs within 2,000 cycles while a hot QP receives at the wire rate) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
+| `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, an engine reset with completion writes open, and a ring stopped by failed rewrites and set up again |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
 | `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
@@ -34,7 +34,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 
 ## Checks
 
-- Completions: every field of every entry, in work-entry order per queue, exactly once. Entries that never complete and completions that arrive during the quiet time at the end are errors. Each ring's `CQ_STAT` must show no overrun and the producer index the host consumed.
+- Completions: every field of every entry, in work-entry order per queue, exactly once. Entries that never complete and completions that arrive during the quiet time at the end are errors. Each ring's `CQ_STAT` must show no overrun, no error, a zero `CQ_ERR_INDEX` and the producer index the host consumed.
 - Receive buffers: compared when the receive completion is polled, and again when the matching send completion is polled (the send completes only after the data is in the peer's memory). Memory applies a write when its response leaves, so a completion written before its data's response shows as missing data.
 - Writes: every written byte must fall in a completion ring or in a posted receive buffer whose completion has not been polled yet.
 - Send buffers are overwritten once their OK completion is polled (messages up to 1 MB), so a late read would deliver wrong data.
@@ -42,7 +42,8 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 - AXI: burst size, type, alignment, length and 4 KB rule, ID map, WLAST, full middle strobes, RREADY and BREADY high when data is offered.
 - Streams: TKEEP rules on TX, `rx_tready` never low once it has risen.
 - Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it.
-- Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made.
+- Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts and their sum with `TX_ACK_PKTS` against the link's frames, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made, `HI_CQ_ERROR` against the count the test expects (zero unless a ring went into error), and `TX_NOT_READY` zero unless a QP of the engine was reset or drained.
+- Ring error: once a rewrite fails, no completion write to that ring may have its address accepted after the error response, until `CQ_CMD` sets the ring up again.
 
 ## Plusargs
 
@@ -68,10 +69,10 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+AXIL_DELAY_PCT=` | 0 | idle cycles before register valids and readies |
 | `+PCAP=` | off | capture prefix, writes `_a2b.pcap` and `_b2a.pcap` and checks them |
 | `+CQ_MESSAGES=` | 400, 66,560 | messages of `cq_ring_wrap`, zero-length messages of `cq_index_wrap` |
-| `+CQ_PER_QUEUE=` | 4, 24 | sends a QP of `cq_write_beat`, messages a QP and direction of `cq_engine_reset` |
+| `+CQ_PER_QUEUE=` | 4, 24, 8 | sends a QP of `cq_write_beat`, messages a QP and direction of `cq_engine_reset`, sends a QP of `cq_rewrite_fail_twice` |
 | `+CQ_QPS=`, `+CQ_ROUNDS=` | 64, 4 | QP pairs and rounds of four messages of `cq_rate` |
 | `+HOT_MESSAGES=`, `+HOT_PACE=`, `+HOT_MTU_LOG=` | 32, 1, 8 | 64 KB messages of a hot QP, frames released no faster than 200 Gb/s, hot MTU of `hot_quiet` |
-| `+QUIET_QPS=`, `+QUIET_PER_QP=`, `+QUIET_GAP=` | 63, 8, 40 | quiet QPs of `hot_quiet`, their messages each, mean cycles between quiet posts |
+| `+QUIET_QPS=`, `+QUIET_PER_QP=`, `+QUIET_GAP=` | 63 (16 in `hot_cpl_latency`), 8, 40 | quiet QPs of `hot_quiet` and `hot_cpl_latency`, their messages each and mean cycles between quiet posts in `hot_quiet` |
 | `+VERBOSE=1` | 0 | print every completion |
 
 ## Model choices
@@ -85,8 +86,10 @@ Where the documents leave a choice open, the model takes the one below.
 - Of the entries of one failed completion write, the first of each QP is written again with DMA_ERROR and every other one with its own status. We take "each QP" to mean the QP, not each of its queues, because the rule is there so that a QP gets no second error completion from the completion writer. A send and a receive of one QP in the same failed write therefore give one DMA_ERROR, on whichever comes first in the line.
 - A drain entry (FLUSHED, or the RETRY_EXCEEDED the drain gives the oldest send) keeps its status when it is written again, also as the QP's first entry in the write, and then no entry of that QP in that write takes DMA_ERROR. The drain order puts every drain entry of a QP behind its other completions, so a QP's first entry is a drain entry only when all of its entries in the write are. A send whose own status is DMA_ERROR is written again with DMA_ERROR in either reading.
 - When the QP's DMA_ERROR went to a receive entry, no send of the QP carries DMA_ERROR, so the drain gives DMA_ERROR to the oldest send not yet completed, and a send that failed in the same write but was written again with OK counts as completed. The QP then has one DMA_ERROR on each queue.
-- The rule is applied to each failed write on its own. Two failed writes that hold entries of one QP give it a DMA_ERROR from each, although the specification says a QP never gets a second error completion from the completion writer. No test of `tests.list` fails more than one completion write, so this reading is not exercised.
+- A QP gets one DMA_ERROR from the completion writer. Once a completion write holding an entry of the QP has failed, the entries of the QP in a later failed write are written again with their own status, until the QP is opened again. Only `cq_rewrite_fail_twice` fails more than one completion write, and whether its two writes share a QP depends on the run.
 - A rewrite that fails as well is not counted among the entries of its write, because it is never written again. The next entry of its QP in that write takes the DMA_ERROR.
+- A rewrite that fails puts its ring in error, and `CQ_ERR_INDEX` must then hold the ring index of the lowest slot in the first rewrite burst answered with an error. The ring index of a slot is the count of new slots written before it since `CQ_CMD`.
+- The completions of a CQ in error whose write was never issued are its completions since `CQ_CMD` (one for each work entry posted on its queues, every QP being reset before the ring is set up again) less the distinct entries in completion writes to the ring whose address was accepted. An entry whose first write failed and whose rewrite was never issued counts as issued, whatever happened to its rewrite.
 - Read data of different IDs is not interleaved beat by beat unless `+AXI_INTERLEAVE=1`. AXI4 allows it, but the interface document does not say whether the engine takes it.
 - The backpressure test leaves gaps inside received frames (`+LINK_BUBBLE_PCT`). AXI4-Stream allows them and the interface document does not exclude them.
 

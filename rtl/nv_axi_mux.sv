@@ -90,6 +90,8 @@ module nv_axi_mux
   localparam int unsigned RD_GEN = 0;
   localparam int unsigned RD_WQ = 1;
   localparam int unsigned RD_CPL = 2;
+  localparam logic [NUM_RD-1:0] GRANT_WQ = NUM_RD'(1) << RD_WQ;
+  localparam logic [NUM_RD-1:0] GRANT_CPL = NUM_RD'(1) << RD_CPL;
   localparam int unsigned NUM_WR = 2;
   localparam int unsigned WR_PL = 0;
   localparam int unsigned WR_CPL = 1;
@@ -128,11 +130,12 @@ module nv_axi_mux
   assign wq_ar_ready  = ar_free && rd_grant[RD_WQ];
   assign cpl_ar_ready = ar_free && rd_grant[RD_CPL];
 
+  // The grant is one-hot or zero, and an idle grant picks the generator.
   always_comb begin
-    unique case (1'b1)
-      rd_grant[RD_WQ]:  ar_pick = wq_ar;
-      rd_grant[RD_CPL]: ar_pick = cpl_ar;
-      default:          ar_pick = gen_ar;
+    unique case (rd_grant)
+      GRANT_WQ:  ar_pick = wq_ar;
+      GRANT_CPL: ar_pick = cpl_ar;
+      default:   ar_pick = gen_ar;
     endcase
   end
 
@@ -391,6 +394,8 @@ module nv_axi_mux
   a_b_id_known :
   assert property (m_axi_bvalid |-> (m_axi_bid == AXI_ID_PLACEMENT) ||
     (m_axi_bid == AXI_ID_CQE_WRITE));
+  a_rd_one_grant :
+  assert property ($onehot0(rd_grant));
   a_r_one_dest :
   assert property ($onehot0(r_dest));
   a_sources_take_r :

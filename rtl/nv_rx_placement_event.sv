@@ -206,9 +206,13 @@ module nv_rx_placement_event
     end
   end
 
+  // HELD is not a power of two, so the write decodes the pointer per entry
+  // instead of indexing past the end.
   always_ff @(posedge clk) begin
-    if (data_valid) begin
-      held_qpns[held_in] <= data.qpn;
+    for (int i = 0; i < HELD; i++) begin
+      if (data_valid && (held_in == HELD_IW'(i))) begin
+        held_qpns[i] <= data.qpn;
+      end
     end
   end
 

@@ -2,8 +2,8 @@
 module nv_axi_mux
   import nv_pkg::*;
 #(
+    // The arbiter has no table to size and keeps CFG for the common parameter list.
     /* verilator lint_off UNUSEDPARAM */
-    // Kept for the common parameter list; the arbiter has no table to size.
     parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
     /* verilator lint_on UNUSEDPARAM */
     parameter type a_t = nv_axi_a_t,

@@ -16,7 +16,8 @@ module nv_event_buffer
 ) (
     input  logic        clk,
     input  logic        rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the QP cap is read here
+    // Only the QP cap is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  nv_csr_cfg_t csr,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        init_done,

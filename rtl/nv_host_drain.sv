@@ -54,6 +54,7 @@ module nv_host_drain
   logic q_pop;
   qpn_t q_qpn;
   logic q_in_ready;
+  // The level is not needed, since the queue has room for every QP.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(CFG.num_qp+2)-1:0] q_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -121,8 +121,8 @@ module nv_host_fetch
   // READ ADDRESSES
   a_t               ar_in;
   logic             ar_in_ready;
+  // Room is tracked by the read-address credit, so the level is not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Room is tracked by the read-address credit.
   logic [AR_CW-1:0] ar_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -154,8 +154,8 @@ module nv_host_fetch
   meta_t                              meta_in;
   meta_t                              meta;
   logic                               meta_in_ready;
+  // Room is tracked by the burst credit, so the level is not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Room is tracked by the burst credit.
   logic  [$clog2(FETCH_BURSTS+2)-1:0] meta_count;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -68,8 +68,8 @@ module nv_host_jobs
   assign range_credit = CREDIT_W'(RANGE_DEPTH) - rq_count;
 
   // EXPANDER
+  // The first index and the count of cr live on in cr_idx and cr_left.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The first index and the count live on in cr_idx and cr_left.
   range_t cr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cr_valid;

@@ -6,12 +6,14 @@ module nv_ram_1r1w #(
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
+    // Only the masked write buffer is reset.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic             rst_n = 1'b1,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             we,
     input  logic [   AW-1:0] waddr,
     input  logic [WIDTH-1:0] wdata,
+    // The mask is read only when WRITE_MASK is set.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [WIDTH-1:0] wmask = '1,    // set bits are written
     /* verilator lint_on UNUSEDSIGNAL */

@@ -6,8 +6,9 @@ module nv_rx_parser
 ) (
     input logic        clk,
     input logic        rst_n,
+    // Only the UDP port is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input nv_csr_cfg_t csr,       // only the UDP port is used
+    input nv_csr_cfg_t csr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        init_done,
 

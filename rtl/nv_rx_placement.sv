@@ -16,8 +16,8 @@ module nv_rx_placement
 ) (
     input  logic        clk,
     input  logic        rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
     // No register setting reaches placement.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  nv_csr_cfg_t csr,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        init_done,
@@ -247,8 +247,8 @@ module nv_rx_placement
       .done_epoch (done_epoch)
   );
 
+  // Room is taken from in_ready, so the level is not needed.
   /* verilator lint_off PINCONNECTEMPTY */
-  // Room is taken from in_ready.
   nv_fifo #(
       .T    (pl_align_t),
       .DEPTH(4)

@@ -3,14 +3,14 @@ module nv_rx_placement_classify
   import nv_pkg::*;
   import nv_rx_placement_pkg::*;
 (
-    /* verilator lint_off UNUSEDSIGNAL */
     // Clock and reset serve the assertions only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic    clk,
     input logic    rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    op_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     // Payload layout, the epoch and the buffer address are used after classification.
+    /* verilator lint_off UNUSEDSIGNAL */
     input pl_op_t  op,
     input pl_rcv_t ram_state,
     input pl_rqc_t ram_rqc,

@@ -73,8 +73,8 @@ module nv_rx_placement_front
   logic      clear_slots;
   logic      fill_bypass;
 
+  // The levels are not needed, since the queues empty at one a cycle.
   /* verilator lint_off PINCONNECTEMPTY */
-  // Occupancy is not needed, the queues empty at one a cycle.
   nv_fifo #(
       .T    (rcv_init_t),
       .DEPTH(INIT_DEPTH)

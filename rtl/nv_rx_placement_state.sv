@@ -27,8 +27,8 @@ module nv_rx_placement_state
     // Confirmed count, read in S7
     output logic     conf_re,
     output qpn_t     conf_raddr,
-    /* verilator lint_off UNUSEDSIGNAL */
     // RX_DATA carries the count only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  pl_conf_t conf_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -80,8 +80,8 @@ module nv_rx_placement_state
   logic                       s1_consumed;
   logic                       s1_lenerr;
   logic                       s1_open;
-  /* verilator lint_off UNUSEDSIGNAL */
   // The open flag of the base is replaced by the one classification forwards.
+  /* verilator lint_off UNUSEDSIGNAL */
   pl_rcv_t                    s1_base;
   /* verilator lint_on UNUSEDSIGNAL */
   pl_pend_t       [   PEND:0] s1_pend;
@@ -310,8 +310,8 @@ module nv_rx_placement_state
   end
 
   // S8: MARKERS AND WRITE-BACK
+  // The LENGTH_ERROR flag of s8 is read by classification only.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The LENGTH_ERROR flag is read by classification only.
   stage_t               s8;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 s8_pkt;

@@ -94,8 +94,8 @@ module nv_rx_placement_track
 
   assign b_ready = 1'b1;
 
+  // The level is not needed, since the queue is never fuller than the tracking FIFO.
   /* verilator lint_off PINCONNECTEMPTY */
-  // Never fuller than the tracking FIFO.
   nv_ram_fifo #(
       .T    (logic),
       .DEPTH(TRACK_DEPTH)

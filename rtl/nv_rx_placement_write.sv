@@ -120,8 +120,8 @@ module nv_rx_placement_write
     aw_next.len  = 8'(beats) - 8'd1;
   end
 
+  // Room is taken from in_ready, so the level is not needed.
   /* verilator lint_off PINCONNECTEMPTY */
-  // Room is taken from in_ready.
   nv_fifo #(
       .T    (axi_a_t),
       .DEPTH(AW_DEPTH)

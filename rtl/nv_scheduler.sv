@@ -88,8 +88,9 @@ module nv_scheduler
   qp_index_t ret_head;
   logic      ret_pop;
 
+  // Four head slots keep one pop a cycle going while a RAM read is in flight. The levels are
+  // not needed, since a QP is queued at most once and each queue has room for every QP.
   /* verilator lint_off PINCONNECTEMPTY */
-  // Four head slots keep one pop a cycle going while a RAM read is in flight.
   nv_ram_queue #(
       .DEPTH     (NUM_QP),
       .WIDTH     (QP_AW),

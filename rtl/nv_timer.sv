@@ -8,8 +8,9 @@ module nv_timer
 ) (
     input  logic        clk,
     input  logic        rst_n,
+    // Only the tick divider is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  nv_csr_cfg_t csr,       // only the tick divider is used
+    input  nv_csr_cfg_t csr,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        init_done,
 

@@ -140,7 +140,7 @@ module nv_rx_placement
   logic                        work_in_valid;
   pl_work_t                    work_in;
   logic                        ack_we;
-  qpn_t                        ack_qpn;
+  logic        [       QA-1:0] ack_waddr;
   pl_ack_t                     ack;
   logic                        len_we;
   logic        [QA+SLOT_W-1:0] len_waddr;
@@ -174,7 +174,7 @@ module nv_rx_placement
       .work_valid  (work_in_valid),
       .work        (work_in),
       .ack_we      (ack_we),
-      .ack_qpn     (ack_qpn),
+      .ack_waddr   (ack_waddr),
       .ack         (ack),
       .len_we      (len_we),
       .len_waddr   (len_waddr),
@@ -351,7 +351,7 @@ module nv_rx_placement
       .data       (data),
       .data_count (ev_count),
       .ack_we     (ack_we),
-      .ack_qpn    (ack_qpn),
+      .ack_waddr  (ack_waddr),
       .ack        (ack),
       .cpl_valid  (cpl_ev_valid),
       .cpl_qpn    (cpl_ev_qpn),

@@ -20,12 +20,9 @@ module nv_rx_placement_event
     output logic        [EV_CW-1:0] data_count,
 
     // rcv_nxt and SACK map after each operation
-    input logic    ack_we,
-    // QPN bits above the table index are zero below 4,096 QPs
-    /* verilator lint_off UNUSEDSIGNAL */
-    input qpn_t    ack_qpn,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input pl_ack_t ack,
+    input logic             ack_we,
+    input logic    [QA-1:0] ack_waddr,
+    input pl_ack_t          ack,
 
     // Confirmed count after a completion
     input  logic              cpl_valid,
@@ -251,7 +248,7 @@ module nv_rx_placement_event
   ) u_ack_ram (
       .clk  (clk),
       .we   (ack_we),
-      .waddr(ack_qpn[QA-1:0]),
+      .waddr(ack_waddr),
       .wdata(ack),
       .re   (cand_valid),
       .raddr(cand_qpn[QA-1:0]),

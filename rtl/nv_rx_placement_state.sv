@@ -38,7 +38,7 @@ module nv_rx_placement_state
     output logic                        work_valid,
     output pl_work_t                    work,
     output logic                        ack_we,
-    output qpn_t                        ack_qpn,
+    output logic        [       QA-1:0] ack_waddr,
     output pl_ack_t                     ack,
     output logic                        len_we,
     output logic        [QA+SLOT_W-1:0] len_waddr,
@@ -393,7 +393,7 @@ module nv_rx_placement_state
   assign retire_epoch = s8.op.epoch;
 
   assign ack_we       = st_valid[8];
-  assign ack_qpn      = s8.op.qpn;
+  assign ack_waddr    = s8.op.qpn[QA-1:0];
   assign ack.rcv_nxt  = win_rcv_nxt;
   assign ack.sack     = win_sack;
 

@@ -21,8 +21,8 @@ module nv_host_cmpl
     input  logic   cq_db_valid,
     input  cqn_t   cq_db_cqn,
     input  idx_t   cq_db_ci,
-    /* verilator lint_off UNUSEDSIGNAL */
     // High bits are unused when num_cq is below 256, and such a CQ aliases.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cqn_t   cq_stat_cqn,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic   cq_stat_overrun,

@@ -22,8 +22,8 @@ module nv_host_csr
     input  logic        s_axil_wvalid,
     output logic        s_axil_wready,
     input  logic [31:0] s_axil_wdata,
-    /* verilator lint_off UNUSEDSIGNAL */
     // Only whole 32-bit writes are defined, so the strobes are ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 3:0] s_axil_wstrb,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        s_axil_bvalid,

@@ -202,8 +202,8 @@ def render_header(regs, num_cnt, statuses, states):
 
 def render_package(regs, num_cnt):
     out = [f"// {BANNER}", "package nv_regs_pkg;", ""]
-    out.append("  /* verilator lint_off UNUSEDPARAM */")
     out.append("  // A constant table: software uses every entry, the RTL only some.")
+    out.append("  /* verilator lint_off UNUSEDPARAM */")
     out.append("")
     out.append("  // OFFSETS")
     for reg in regs:

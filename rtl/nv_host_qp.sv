@@ -301,7 +301,7 @@ module nv_host_qp
   logic g_cq;
   logic g_rcq;
   logic g_fetch;
-  logic [1:0] rr_ptr;  // 0 completions, 1 receive completions, 2 fetch first
+  logic [2:0] rr_first;  // one-hot: completions, receive completions, fetch
   logic cq_is_mark;
 
   assign cq_is_mark = (cq_req.kind == CR_FLUSH_MARK);
@@ -316,34 +316,25 @@ module nv_host_qp
   assign e_rcq = sweep_done && rcq_req_valid && range_ok;
   assign e_fetch = sweep_done && work_valid && fetch_credit;
 
-  // The frequent requests take turns from rr_ptr, the nearest after it first
+  // The frequent requests take turns, from the one rr_first names upwards, then wrapping
   always_comb begin
     logic [2:0] frequent;
+    logic [2:0] upper;
     logic [2:0] turn;
-    logic [1:0] slot;
-    g_err    = e_err;
-    g_drain  = e_drain && !e_err;
-    g_cmd    = e_cmd && !e_err && !e_drain;
+    g_err = e_err;
+    g_drain = e_drain && !e_err;
+    g_cmd = e_cmd && !e_err && !e_drain;
     frequent = (e_err || e_drain || e_cmd) ? 3'b000 : {e_fetch, e_rcq, e_cq};
-    turn     = '0;
-    for (int k = 2; k >= 0; k--) begin
-      slot = 2'((32'(rr_ptr) + 32'(k)) % 3);
-      if (frequent[slot]) begin
-        turn = 3'b001 << slot;
-      end
-    end
+    upper = frequent & ~(rr_first - 3'd1);
+    turn = (upper != '0) ? (upper & (~upper + 3'd1)) : (frequent & (~frequent + 3'd1));
     {g_fetch, g_rcq, g_cq} = turn;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_ptr <= 2'd0;
-    end else if (g_cq) begin
-      rr_ptr <= 2'd1;
-    end else if (g_rcq) begin
-      rr_ptr <= 2'd2;
-    end else if (g_fetch) begin
-      rr_ptr <= 2'd0;
+      rr_first <= 3'b001;
+    end else if (g_cq || g_rcq || g_fetch) begin
+      rr_first <= {g_rcq, g_cq, g_fetch};
     end
   end
 
@@ -867,6 +858,8 @@ module nv_host_qp
 
   a_one_grant :
   assert property ($onehot0({g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}));
+  a_turn_one_hot :
+  assert property ($onehot(rr_first));
   a_pulse_taken :
   assert property (gen_held |-> g_err);
   a_cmpl_err_stable :

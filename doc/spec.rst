@@ -555,6 +555,16 @@ enqueues QP_CMD open. Work entries are fetched while a queue has free cache
 slots (16 a queue): SQ entries go to the SQ cache (``sq_fill``) and give a
 SEND_WQE event each, RQ entries go to the RQ cache (``rq_fill``).
 
+QP commands, doorbells, completion requests, fetches, errors and drain steps
+pass through one QP pipeline, one a cycle. S0 arbitrates and reads the state
+RAM, a read stage registers the word, S1 decides and S2 writes the word back
+and registers the outputs. A word read in S0 misses the writes of the three
+operations ahead of it. These hazards are closed by bypass, not by an
+interlock. The read stage merges in the word of the nearest operation as S1
+makes it and the words of the two older ones from their write-back
+registers, so S1 starts from a register and operations on one QP still
+follow each other in every cycle.
+
 Completions: CR_SEND_DONE completes SQ entries from the QP's send consumer
 up to ``upto_idx``, each with its status, freeing their cache slots.
 ``rcq_req`` completes one RQ entry.

@@ -151,7 +151,8 @@ module nv_host_qp
   // the 4 KB page. The bounds are compared with each other at once, and the next fetch index
   // and the beat count are worked out for each bound and picked, not added after the pick.
   // The posted count is compared uncapped, because where that differs from the capped count
-  // the free slots are the same number.
+  // the free slots are the same number. Its upper bits are checked for zero and only its low
+  // bits compared with a bound, so that no compare waits on a full-width carry.
   function automatic burst_beats_t beats_of(input logic odd, input logic [SLOT_CNT_W-1:0] count);
     return BURST_BEAT_W'((SLOT_CNT_W'(odd) + count + 1'b1) >> 1);
   endfunction
@@ -166,14 +167,18 @@ module nv_host_qp
     idx_t                       wrap_mask;
     logic      [    WRAP_W-1:0] wrap;
     logic      [SLOT_CNT_W-1:0] count;
+    logic                       avail_in_room;
+    logic                       avail_in_wrap;
     idx_t                       pos;  // line of the first entry in the ring
-    avail     = pi - fi;
-    used      = fi - ci;
-    room      = (used < IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(used) : '0;
-    wrap_log  = (log2 > PAGE_LOG) ? PAGE_LOG : log2;
-    wrap_mask = (IDX_W'(1) << wrap_log) - 1'b1;
-    wrap      = WRAP_W'(~fi & wrap_mask) + 1'b1;
-    if ((avail <= IDX_W'(room)) && (avail <= IDX_W'(wrap))) begin
+    avail         = pi - fi;
+    used          = fi - ci;
+    room          = (used < IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(used) : '0;
+    wrap_log      = (log2 > PAGE_LOG) ? PAGE_LOG : log2;
+    wrap_mask     = (IDX_W'(1) << wrap_log) - 1'b1;
+    wrap          = WRAP_W'(~fi & wrap_mask) + 1'b1;
+    avail_in_room = ((avail >> SLOT_CNT_W) == '0) && (SLOT_CNT_W'(avail) <= room);
+    avail_in_wrap = ((avail >> WRAP_W) == '0) && (WRAP_W'(avail) <= wrap);
+    if (avail_in_room && avail_in_wrap) begin
       count        = SLOT_CNT_W'(avail);
       plan.beats   = beats_of(fi[0], SLOT_CNT_W'(avail));
       plan.next_fi = pi;
@@ -188,7 +193,7 @@ module nv_host_qp
     end
     pos          = (fi & IDX_W'(ring_size(log2) - 1'b1)) >> 1;
     plan.can     = (pi != fi) && (room != '0);
-    plan.more    = (IDX_W'(wrap) < avail) && (WRAP_W'(room) > wrap);
+    plan.more    = !avail_in_wrap && (WRAP_W'(room) > wrap);
     plan.entries = BURST_ENTRY_W'(count);
     plan.addr    = {base, {BEAT_LOG{1'b0}}} | (addr_t'(pos) << BEAT_LOG);
     return plan;
@@ -209,12 +214,16 @@ module nv_host_qp
   endfunction
 
   // PIPELINE REGISTERS
+  logic rd_valid;
+  nv_qp_op_t rd_op;
+  logic rd_hit1;  // the next operation ahead has the same QP
+  logic rd_hit2;
+  logic rd_hit3;
   logic s1_valid;
   nv_qp_op_t s1_op;
-  logic s1_hit2;
-  logic s1_hit3;
+  word_t cur;  // with the writes of the operations ahead
+  word_t nxt;
   logic s2_valid;
-  nv_qp_op_e s2_kind;
   qpn_t s2_qpn;
   word_t s2_word;
   logic s2_we;
@@ -230,12 +239,28 @@ module nv_host_qp
   logic work_push;
   qpn_t work_push_qpn;
 
-  assign range_busy = {1'b0, s1_valid && uses_range(
-      s1_op.kind
-  )} + {1'b0, s2_valid && uses_range(
-      s2_kind
-  )};
-  assign ev_busy = {1'b0, s1_valid && uses_ev(s1_op.kind)} + {1'b0, s2_valid && uses_ev(s2_kind)};
+  // An operation holds its credit from the grant until its output is counted. The holders are
+  // counted a cycle ahead, so that the grant does not wait on the stage registers' decode.
+  logic [2:0] range_hold;  // granted, in the read stage, in S1
+  logic [2:0] ev_hold;
+
+  assign range_hold[0] = s0_valid && uses_range(s0_op.kind);
+  assign range_hold[1] = rd_valid && uses_range(rd_op.kind);
+  assign range_hold[2] = s1_valid && uses_range(s1_op.kind);
+  assign ev_hold[0]    = s0_valid && uses_ev(s0_op.kind);
+  assign ev_hold[1]    = rd_valid && uses_ev(rd_op.kind);
+  assign ev_hold[2]    = s1_valid && uses_ev(s1_op.kind);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_busy <= '0;
+      ev_busy    <= '0;
+    end else begin
+      range_busy <= 2'(range_hold[0]) + 2'(range_hold[1]) + 2'(range_hold[2]);
+      ev_busy    <= 2'(ev_hold[0]) + 2'(ev_hold[1]) + 2'(ev_hold[2]);
+    end
+  end
+
   assign range_ok = RANGE_CREDIT_W'(range_busy) < range_credit;
   assign ev_ok = EV_CREDIT_W'(ev_busy) < ev_credit;
 
@@ -244,7 +269,7 @@ module nv_host_qp
   // however many QPs fail at once. Generator pulses have no ready and are registered. The
   // completion writer and the fetch hold their errors while a pulse is taken. A completion
   // writer error enters S0 in the cycle it is taken, so cmpl_err_first answers it two cycles
-  // later from S1.
+  // later from the read stage, with the state that the operation in S1 leaves.
   logic gen_held;
   qpn_t gen_held_qpn;
 
@@ -499,7 +524,25 @@ module nv_host_qp
   assign qps_rd_ready   = qps_in_range && qps_rdata;
   assign fetch_rd_ready = fetch_in_range && fetch_rdata;
 
-  // S1: FORWARD AND DECIDE
+  // READ STAGE
+  // The RAM word lacks the writes of the three operations ahead, which were still in flight
+  // when it was read. They are merged in here, the nearest one's word as S1 makes it, so that
+  // S1 starts from a register.
+  word_t rd_word;
+
+  always_comb begin
+    if (rd_hit1) begin
+      rd_word = nxt;
+    end else if (rd_hit2) begin
+      rd_word = s2_word;
+    end else if (rd_hit3) begin
+      rd_word = s3_word;
+    end else begin
+      rd_word = word_t'(ram_rdata);
+    end
+  end
+
+  // S1: DECIDE
   typedef struct packed {
     logic we;
     logic flag_we;
@@ -520,8 +563,6 @@ module nv_host_qp
     logic refused;
   } action_t;
 
-  word_t   cur;
-  word_t   nxt;
   action_t action;
   range_t  n_range_data;
   burst_t  n_burst_data;
@@ -529,16 +570,6 @@ module nv_host_qp
   plan_t   rq_plan;
   plan_t   pick;
   logic    pick_rq;
-
-  always_comb begin
-    if (s1_hit2) begin
-      cur = s2_word;
-    end else if (s1_hit3) begin
-      cur = s3_word;
-    end else begin
-      cur = word_t'(ram_rdata);
-    end
-  end
 
   assign sq_plan = plan_fetch(cur.sq_base, cur.sq_log, cur.sq_pi, cur.sq_fi, cur.sq_ci);
   assign rq_plan = plan_fetch(cur.rq_base, cur.rq_log, cur.rq_pi, cur.rq_fi, cur.rq_ci);
@@ -769,12 +800,14 @@ module nv_host_qp
     end
   end
 
-  // S2 AND OUTPUT REGISTERS
+  // STAGE AND OUTPUT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd_valid         <= 1'b0;
+      rd_hit1          <= 1'b0;
+      rd_hit2          <= 1'b0;
+      rd_hit3          <= 1'b0;
       s1_valid         <= 1'b0;
-      s1_hit2          <= 1'b0;
-      s1_hit3          <= 1'b0;
       s2_valid         <= 1'b0;
       s2_we            <= 1'b0;
       s2_flag_we       <= 1'b0;
@@ -792,9 +825,11 @@ module nv_host_qp
       cnt_db_ignored   <= 1'b0;
       cnt_cmd_refused  <= 1'b0;
     end else begin
-      s1_valid <= s0_valid;
-      s1_hit2 <= s0_valid && s1_valid && (s1_op.qpn == s0_op.qpn);
-      s1_hit3 <= s0_valid && s2_valid && (s2_qpn == s0_op.qpn);
+      rd_valid <= s0_valid;
+      rd_hit1 <= s0_valid && rd_valid && (rd_op.qpn == s0_op.qpn);
+      rd_hit2 <= s0_valid && s1_valid && (s1_op.qpn == s0_op.qpn);
+      rd_hit3 <= s0_valid && s2_valid && (s2_qpn == s0_op.qpn);
+      s1_valid <= rd_valid;
       s2_valid <= s1_valid;
       s2_we <= s1_valid && action.we;
       s2_flag_we <= s1_valid && action.flag_we;
@@ -809,15 +844,16 @@ module nv_host_qp
       work_push <= s1_valid && action.work;
       fetch_err_done   <= s1_valid && (s1_op.qpn == fetch_err_qpn) &&
                           ((s1_op.kind == OP_ERROR) || (s1_op.kind == OP_SEND_ERROR));
-      cmpl_err_first <= s1_valid && (cur.state == QPS_READY);
+      cmpl_err_first <= rd_valid && (rd_word.state == QPS_READY);
       cnt_db_ignored <= s1_valid && action.db_ignored;
       cnt_cmd_refused <= s1_valid && action.refused;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_op                  <= s0_op;
-    s2_kind                <= s1_op.kind;
+    rd_op                  <= s0_op;
+    s1_op                  <= rd_op;
+    cur                    <= rd_word;
     s2_qpn                 <= s1_op.qpn;
     s2_word                <= nxt;
     s2_parser_bit          <= action.parser_bit;

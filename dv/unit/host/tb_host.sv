@@ -2050,7 +2050,7 @@ module tb_host;
     fork
       while (!drain_busy_stop) begin
         @(posedge clk);
-        if ($urandom_range(2) == 0) gen_err_q.push_back(idle_qp);
+        if ($urandom_range(1) == 0) gen_err_q.push_back(idle_qp);
       end
     join_none
     foreach (qps[i]) begin

@@ -1,7 +1,8 @@
-// Request arbiter and QP state pipeline: lifecycle, work-queue indices and completion ranges
+// QP table: state pipeline of lifecycle, work-queue indices and completion ranges
 module nv_host_qp
   import nv_pkg::*;
   import nv_host_pkg::*;
+  import nv_host_qp_pkg::*;
 #(
     parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
     parameter type cq_req_t = nv_cq_req_t,
@@ -98,41 +99,7 @@ module nv_host_qp
 );
 
   localparam int unsigned SLOTS = CFG.wqe_slots;
-  localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1);
-  localparam logic [RING_LOG_W-1:0] PAGE_LOG = RING_LOG_W'($clog2(PAGE_WQES));
-  localparam int unsigned WRAP_W = $clog2(PAGE_WQES + 1);
-
-  // STATE WORD
-  typedef struct packed {
-    ring_base_t   sq_base;
-    ring_base_t   rq_base;
-    ring_log_t    sq_log;
-    ring_log_t    rq_log;
-    cqn_t         send_cq;
-    cqn_t         recv_cq;
-    nv_qp_state_e state;
-    nv_status_e   cause;     // drain cause, OK for qp_reset
-    logic         sq_noted;  // a send completion already carries the error
-    logic         listed;    // on the work list or being fetched
-    logic         rq_turn;
-    idx_t         sq_pi;
-    idx_t         sq_fi;
-    idx_t         sq_ci;
-    idx_t         rq_pi;
-    idx_t         rq_fi;
-    idx_t         rq_ci;
-  } word_t;
-
-  localparam int unsigned WORD_W = $bits(word_t);
-
-  typedef struct packed {
-    logic           can;
-    logic           more;
-    burst_entries_t entries;
-    burst_beats_t   beats;
-    idx_t           next_fi;
-    addr_t          addr;
-  } plan_t;
+  localparam int unsigned WORD_W = $bits(nv_qp_word_t);
 
   function automatic logic uses_range(input nv_qp_op_e kind);
     return (kind == OP_SEND_DONE) || (kind == OP_RECV_DONE) || (kind == OP_DRAIN_SQ) ||
@@ -143,76 +110,6 @@ module nv_host_qp
     return (kind == OP_OPEN) || (kind == OP_DRAIN_START);
   endfunction
 
-  function automatic logic [IDX_W:0] ring_size(input ring_log_t log2);
-    return (IDX_W + 1)'(1) << log2;
-  endfunction
-
-  // Next burst of one queue, bounded by posted entries, free cache slots, the ring end and
-  // the 4 KB page. The bounds are compared with each other at once, and the next fetch index
-  // and the beat count are worked out for each bound and picked, not added after the pick.
-  // The posted count is compared uncapped, because where that differs from the capped count
-  // the free slots are the same number. Its upper bits are checked for zero and only its low
-  // bits compared with a bound, so that no compare waits on a full-width carry.
-  function automatic burst_beats_t beats_of(input logic odd, input logic [SLOT_CNT_W-1:0] count);
-    return BURST_BEAT_W'((SLOT_CNT_W'(odd) + count + 1'b1) >> 1);
-  endfunction
-
-  function automatic plan_t plan_fetch(input ring_base_t base, input ring_log_t log2,
-                                       input idx_t pi, input idx_t fi, input idx_t ci);
-    plan_t                      plan;
-    idx_t                       avail;
-    idx_t                       used;
-    logic      [SLOT_CNT_W-1:0] room;
-    ring_log_t                  wrap_log;
-    idx_t                       wrap_mask;
-    logic      [    WRAP_W-1:0] wrap;
-    logic      [SLOT_CNT_W-1:0] count;
-    logic                       avail_in_room;
-    logic                       avail_in_wrap;
-    idx_t                       pos;  // line of the first entry in the ring
-    avail         = pi - fi;
-    used          = fi - ci;
-    room          = (used < IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(used) : '0;
-    wrap_log      = (log2 > PAGE_LOG) ? PAGE_LOG : log2;
-    wrap_mask     = (IDX_W'(1) << wrap_log) - 1'b1;
-    wrap          = WRAP_W'(~fi & wrap_mask) + 1'b1;
-    avail_in_room = ((avail >> SLOT_CNT_W) == '0) && (SLOT_CNT_W'(avail) <= room);
-    avail_in_wrap = ((avail >> WRAP_W) == '0) && (WRAP_W'(avail) <= wrap);
-    if (avail_in_room && avail_in_wrap) begin
-      count        = SLOT_CNT_W'(avail);
-      plan.beats   = beats_of(fi[0], SLOT_CNT_W'(avail));
-      plan.next_fi = pi;
-    end else if (WRAP_W'(room) <= wrap) begin
-      count        = room;
-      plan.beats   = beats_of(fi[0], room);
-      plan.next_fi = ci + IDX_W'(SLOTS);
-    end else begin
-      count        = SLOT_CNT_W'(wrap);
-      plan.beats   = beats_of(fi[0], SLOT_CNT_W'(wrap));
-      plan.next_fi = (fi | wrap_mask) + 1'b1;
-    end
-    pos          = (fi & IDX_W'(ring_size(log2) - 1'b1)) >> 1;
-    plan.can     = (pi != fi) && (room != '0);
-    plan.more    = !avail_in_wrap && (WRAP_W'(room) > wrap);
-    plan.entries = BURST_ENTRY_W'(count);
-    plan.addr    = {base, {BEAT_LOG{1'b0}}} | (addr_t'(pos) << BEAT_LOG);
-    return plan;
-  endfunction
-
-  function automatic logic live_state(input nv_qp_state_e state);
-    return (state == QPS_READY) || (state == QPS_DRAINING);
-  endfunction
-
-  // A doorbell moves the producer forward, at most a ring past the consumer
-  function automatic logic db_ok(input ring_log_t log2, input idx_t pi_new, input idx_t pi_old,
-                                 input idx_t ci);
-    idx_t dist_new;
-    idx_t dist_old;
-    dist_new = pi_new - ci;
-    dist_old = pi_old - ci;
-    return (dist_new != '0) && ({1'b0, dist_new} <= ring_size(log2)) && (dist_new >= dist_old);
-  endfunction
-
   // PIPELINE REGISTERS
   logic rd_valid;
   nv_qp_op_t rd_op;
@@ -221,13 +118,13 @@ module nv_host_qp
   logic rd_hit3;
   logic s1_valid;
   nv_qp_op_t s1_op;
-  word_t cur;  // with the writes of the operations ahead
-  word_t nxt;
+  nv_qp_word_t cur;  // with the writes of the operations ahead
+  nv_qp_word_t nxt;
   logic s2_valid;
   qpn_t s2_qpn;
-  word_t s2_word;
+  nv_qp_word_t s2_word;
   logic s2_we;
-  word_t s3_word;
+  nv_qp_word_t s3_word;
 
   // CREDITS
   logic range_ok;
@@ -264,30 +161,6 @@ module nv_host_qp
   assign range_ok = RANGE_CREDIT_W'(range_busy) < range_credit;
   assign ev_ok = EV_CREDIT_W'(ev_busy) < ev_credit;
 
-  // ERROR PORT
-  // Errors take the pipeline ahead of every other request, so they cannot pile up here
-  // however many QPs fail at once. Generator pulses have no ready and are registered. The
-  // completion writer and the fetch hold their errors while a pulse is taken. A completion
-  // writer error enters S0 in the cycle it is taken, so cmpl_err_first answers it two cycles
-  // later from the read stage, with the state that the operation in S1 leaves.
-  logic gen_held;
-  qpn_t gen_held_qpn;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_held <= 1'b0;
-    end else begin
-      gen_held <= gen_err_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    gen_held_qpn <= gen_err_qpn;
-  end
-
-  assign cmpl_err_ready  = sweep_done && !gen_held;
-  assign fetch_err_ready = cmpl_err_ready && !cmpl_err_valid;
-
   // WORK LIST
   logic work_valid;
   logic work_pop;
@@ -314,134 +187,62 @@ module nv_host_qp
   );
 
   // ARBITRATION
-  logic e_err;
-  logic e_drain;
-  logic e_cmd;
-  logic e_cq;
-  logic e_rcq;
-  logic e_fetch;
-  logic g_err;
-  logic g_drain;
-  logic g_cmd;
-  logic g_cq;
-  logic g_rcq;
-  logic g_fetch;
-  logic [2:0] rr_first;  // one-hot: completions, receive completions, fetch
-  logic cq_is_mark;
-
-  assign cq_is_mark = (cq_req.kind == CR_FLUSH_MARK);
-
-  assign e_err = sweep_done && (gen_held || cmpl_err_valid || fetch_err_valid);
-  assign e_drain = sweep_done && drain_op_valid &&
-                   ((drain_op == DR_START) ? ev_ok :
-                    ((drain_op == DR_SQ) || (drain_op == DR_RQ)) ? range_ok : 1'b1);
-  assign e_cmd = sweep_done && cmd_valid && ((cmd.kind == HC_OPEN) ? ev_ok : 1'b1);
-  assign e_cq    = sweep_done && cq_req_valid && !cq_is_mark &&
-                   ((cq_req.kind == CR_SEND_DONE) ? range_ok : 1'b1);
-  assign e_rcq = sweep_done && rcq_req_valid && range_ok;
-  assign e_fetch = sweep_done && work_valid && fetch_credit;
-
-  // The frequent requests take turns, from the one rr_first names upwards, then wrapping
-  always_comb begin
-    logic [2:0] frequent;
-    logic [2:0] upper;
-    logic [2:0] turn;
-    g_err = e_err;
-    g_drain = e_drain && !e_err;
-    g_cmd = e_cmd && !e_err && !e_drain;
-    frequent = (e_err || e_drain || e_cmd) ? 3'b000 : {e_fetch, e_rcq, e_cq};
-    upper = frequent & ~(rr_first - 3'd1);
-    turn = (upper != '0) ? (upper & (~upper + 3'd1)) : (frequent & (~frequent + 3'd1));
-    {g_fetch, g_rcq, g_cq} = turn;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_first <= 3'b001;
-    end else if (g_cq || g_rcq || g_fetch) begin
-      rr_first <= {g_rcq, g_cq, g_fetch};
-    end
-  end
-
-  assign drain_op_ready   = g_drain;
-  assign cmd_ready        = g_cmd;
-  assign cq_req_ready     = cq_is_mark || g_cq;
-  assign rcq_req_ready    = g_rcq;
-  assign work_pop         = g_fetch;
-  assign fetch_admit      = g_fetch;
-  assign flush_mark_valid = cq_req_valid && cq_is_mark;
-  assign flush_mark_qpn   = cq_req.qpn;
-
-  // OPERATION SELECT
-  always_comb begin
-    s0_op        = '0;
-    s0_op.status = ST_DMA_ERROR;
-    s0_valid     = g_err || g_drain || g_cmd || g_cq || g_rcq || g_fetch;
-    if (g_err) begin
-      s0_op.kind = OP_ERROR;
-      if (gen_held) begin
-        s0_op.qpn = gen_held_qpn;
-      end else if (cmpl_err_valid) begin
-        s0_op.qpn = cmpl_err_qpn;
-        if (cmpl_err_send) begin
-          s0_op.kind = OP_SEND_ERROR;
-        end
-      end else begin
-        s0_op.qpn = fetch_err_qpn;
-      end
-    end else if (g_drain) begin
-      s0_op.qpn = drain_qpn;
-      unique case (drain_op)
-        DR_START: s0_op.kind = OP_DRAIN_START;
-        DR_SQ:    s0_op.kind = OP_DRAIN_SQ;
-        DR_RQ:    s0_op.kind = OP_DRAIN_RQ;
-        default:  s0_op.kind = OP_DRAIN_END;
-      endcase
-    end else if (g_cmd) begin
-      s0_op.qpn = cmd.qpn;
-      s0_op.idx = cmd.pi;
-      unique case (cmd.kind)
-        HC_OPEN:  s0_op.kind = OP_OPEN;
-        HC_RESET: s0_op.kind = OP_RESET;
-        HC_SQ_DB: s0_op.kind = OP_SQ_DB;
-        HC_RQ_DB: s0_op.kind = OP_RQ_DB;
-        default:  s0_op.kind = OP_STAT;
-      endcase
-    end else if (g_cq) begin
-      s0_op.qpn    = cq_req.qpn;
-      s0_op.idx    = cq_req.upto_idx;
-      s0_op.mask   = cq_req.lenerr_mask;
-      s0_op.status = cq_req.status;
-      unique case (cq_req.kind)
-        CR_SEND_DONE: s0_op.kind = OP_SEND_DONE;
-        CR_OPEN_DONE: s0_op.kind = OP_OPEN_DONE;
-        default:      s0_op.kind = OP_ERROR;
-      endcase
-    end else if (g_rcq) begin
-      s0_op.kind   = OP_RECV_DONE;
-      s0_op.qpn    = rcq_req.qpn;
-      s0_op.idx    = rcq_req.rq_idx;
-      s0_op.bytes  = rcq_req.bytes;
-      s0_op.status = rcq_req.status;
-    end else if (g_fetch) begin
-      s0_op.kind = OP_FETCH;
-      s0_op.qpn  = work_qpn;
-    end
-  end
+  nv_host_qp_arb #(
+      .cq_req_t (cq_req_t),
+      .rcq_req_t(rcq_req_t),
+      .cmd_t    (cmd_t)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sweep_done      (sweep_done),
+      .cmd_valid       (cmd_valid),
+      .cmd_ready       (cmd_ready),
+      .cmd             (cmd),
+      .cq_req_valid    (cq_req_valid),
+      .cq_req_ready    (cq_req_ready),
+      .cq_req          (cq_req),
+      .rcq_req_valid   (rcq_req_valid),
+      .rcq_req_ready   (rcq_req_ready),
+      .rcq_req         (rcq_req),
+      .flush_mark_valid(flush_mark_valid),
+      .flush_mark_qpn  (flush_mark_qpn),
+      .drain_op_valid  (drain_op_valid),
+      .drain_op_ready  (drain_op_ready),
+      .drain_op        (drain_op),
+      .drain_qpn       (drain_qpn),
+      .work_valid      (work_valid),
+      .work_pop        (work_pop),
+      .work_qpn        (work_qpn),
+      .fetch_credit    (fetch_credit),
+      .fetch_admit     (fetch_admit),
+      .gen_err_valid   (gen_err_valid),
+      .gen_err_qpn     (gen_err_qpn),
+      .cmpl_err_valid  (cmpl_err_valid),
+      .cmpl_err_ready  (cmpl_err_ready),
+      .cmpl_err_qpn    (cmpl_err_qpn),
+      .cmpl_err_send   (cmpl_err_send),
+      .fetch_err_valid (fetch_err_valid),
+      .fetch_err_ready (fetch_err_ready),
+      .fetch_err_qpn   (fetch_err_qpn),
+      .range_ok        (range_ok),
+      .ev_ok           (ev_ok),
+      .op_valid        (s0_valid),
+      .op              (s0_op)
+  );
 
   // STATE RAM
-  logic               sweeping;
-  logic  [QPN_AW-1:0] sweep_qpn;
-  logic               ram_we;
-  logic  [QPN_AW-1:0] ram_waddr;
-  word_t              ram_wdata;
-  logic  [WORD_W-1:0] ram_rdata;
-  logic               flag_we;
-  logic               flag_parser;
-  logic               flag_fetch;
-  logic               s2_flag_we;
-  logic               s2_parser_bit;
-  logic               s2_fetch_bit;
+  logic                     sweeping;
+  logic        [QPN_AW-1:0] sweep_qpn;
+  logic                     ram_we;
+  logic        [QPN_AW-1:0] ram_waddr;
+  nv_qp_word_t              ram_wdata;
+  logic        [WORD_W-1:0] ram_rdata;
+  logic                     flag_we;
+  logic                     flag_parser;
+  logic                     flag_fetch;
+  logic                     s2_flag_we;
+  logic                     s2_parser_bit;
+  logic                     s2_fetch_bit;
 
   assign ram_we      = sweeping || (s2_valid && s2_we);
   assign ram_waddr   = sweeping ? sweep_qpn : s2_qpn[QPN_AW-1:0];
@@ -527,8 +328,9 @@ module nv_host_qp
   // READ STAGE
   // The RAM word lacks the writes of the three operations ahead, which were still in flight
   // when it was read. They are merged in here, the nearest one's word as S1 makes it, so that
-  // S1 starts from a register.
-  word_t rd_word;
+  // S1 starts from a register. A completion writer error is answered from this word, two
+  // cycles after it was taken.
+  nv_qp_word_t rd_word;
 
   always_comb begin
     if (rd_hit1) begin
@@ -538,267 +340,29 @@ module nv_host_qp
     end else if (rd_hit3) begin
       rd_word = s3_word;
     end else begin
-      rd_word = word_t'(ram_rdata);
+      rd_word = nv_qp_word_t'(ram_rdata);
     end
   end
 
   // S1: DECIDE
-  typedef struct packed {
-    logic we;
-    logic flag_we;
-    logic parser_bit;
-    logic drain;
-    logic work;
-    logic rsp;
-    logic ok;
-    logic range;
-    logic burst;
-    logic refund;
-    logic ev;
-    logic ev_open;
-    logic tmpl;
-    logic rcv;
-    logic rcv_open;
-    logic db_ignored;
-    logic refused;
-  } action_t;
+  nv_qp_action_t action;
+  range_t        n_range_data;
+  burst_t        n_burst_data;
 
-  action_t action;
-  range_t  n_range_data;
-  burst_t  n_burst_data;
-  plan_t   sq_plan;
-  plan_t   rq_plan;
-  plan_t   pick;
-  logic    pick_rq;
-
-  assign sq_plan = plan_fetch(cur.sq_base, cur.sq_log, cur.sq_pi, cur.sq_fi, cur.sq_ci);
-  assign rq_plan = plan_fetch(cur.rq_base, cur.rq_log, cur.rq_pi, cur.rq_fi, cur.rq_ci);
-  assign pick_rq = rq_plan.can && (!sq_plan.can || cur.rq_turn);
-  assign pick    = pick_rq ? rq_plan : sq_plan;
-
-  // WORK LIST ENTRY
-  // Whether a doorbell or a completion makes a QP fetchable is found from the stored word and
-  // the operation's index side by side, not from the updated word, to keep it off the long path.
-  logic sq_db_ok;
-  logic rq_db_ok;
-  logic sq_posted;
-  logic rq_posted;
-  logic sq_room;
-  logic rq_room;
-  logic relist;
-
-  assign sq_db_ok = db_ok(cur.sq_log, s1_op.idx, cur.sq_pi, cur.sq_ci);
-  assign rq_db_ok = db_ok(cur.rq_log, s1_op.idx, cur.rq_pi, cur.rq_ci);
-  assign sq_posted = ((s1_op.kind == OP_SQ_DB) && sq_db_ok) ? (s1_op.idx != cur.sq_fi) :
-                     (cur.sq_pi != cur.sq_fi);
-  assign rq_posted = ((s1_op.kind == OP_RQ_DB) && rq_db_ok) ? (s1_op.idx != cur.rq_fi) :
-                     (cur.rq_pi != cur.rq_fi);
-  assign sq_room   = (s1_op.kind == OP_SEND_DONE) ?
-                     (idx_t'(cur.sq_fi - s1_op.idx) < IDX_W'(SLOTS)) :
-                     (idx_t'(cur.sq_fi - cur.sq_ci) < IDX_W'(SLOTS));
-  assign rq_room   = (s1_op.kind == OP_RECV_DONE) ?
-                     (idx_t'(cur.rq_fi - s1_op.idx - 1'b1) < IDX_W'(SLOTS)) :
-                     (idx_t'(cur.rq_fi - cur.rq_ci) < IDX_W'(SLOTS));
-  assign relist    = ((s1_op.kind == OP_SQ_DB) || (s1_op.kind == OP_RQ_DB) ||
-                      (s1_op.kind == OP_SEND_DONE) || (s1_op.kind == OP_RECV_DONE)) &&
-                     (cur.state == QPS_READY) && !cur.listed &&
-                     !((s1_op.kind == OP_RECV_DONE) && (s1_op.status == ST_DMA_ERROR)) &&
-                     ((sq_posted && sq_room) || (rq_posted && rq_room));
-
-  always_comb begin
-    logic ready;
-    logic live;
-    logic to_drain;
-    logic on_rq;
-    nxt                   = cur;
-    action                = '0;
-    n_range_data          = '0;
-    n_burst_data          = '0;
-    to_drain              = 1'b0;
-    ready                 = (cur.state == QPS_READY);
-    live                  = ready || (cur.state == QPS_DRAINING);
-
-    // Ring of the queue the operation completes entries of
-    on_rq                 = (s1_op.kind == OP_RECV_DONE) || (s1_op.kind == OP_DRAIN_RQ);
-    n_range_data.qpn      = s1_op.qpn;
-    n_range_data.cqn      = on_rq ? cur.recv_cq : cur.send_cq;
-    n_range_data.base     = on_rq ? cur.rq_base : cur.sq_base;
-    n_range_data.ring_log = on_rq ? cur.rq_log : cur.sq_log;
-    n_range_data.first    = on_rq ? cur.rq_ci : cur.sq_ci;
-
-    unique case (s1_op.kind)
-      OP_OPEN: begin
-        action.rsp = 1'b1;
-        action.ok  = (cur.state == QPS_RESET);
-        if (action.ok) begin
-          nxt             = '0;
-          nxt.sq_base     = setup.sq_base[ADDR_W-1:BEAT_LOG];
-          nxt.rq_base     = setup.rq_base[ADDR_W-1:BEAT_LOG];
-          nxt.sq_log      = setup.sq_log;
-          nxt.rq_log      = setup.rq_log;
-          nxt.send_cq     = setup.send_cq;
-          nxt.recv_cq     = setup.recv_cq;
-          nxt.state       = QPS_READY;
-          nxt.cause       = ST_OK;
-          nxt.listed      = cur.listed;
-          action.we       = 1'b1;
-          action.flag_we  = 1'b1;
-          action.ev       = 1'b1;
-          action.ev_open  = 1'b1;
-          action.tmpl     = 1'b1;
-          action.rcv      = 1'b1;
-          action.rcv_open = 1'b1;
-        end else begin
-          action.refused = 1'b1;
-        end
-      end
-
-      OP_RESET: begin
-        action.rsp = 1'b1;
-        action.ok  = ready || (cur.state == QPS_ERROR);
-        if (action.ok) begin
-          to_drain  = 1'b1;
-          nxt.cause = ST_OK;
-        end else begin
-          action.refused = 1'b1;
-        end
-      end
-
-      OP_STAT: begin
-        action.rsp = 1'b1;
-        action.ok  = 1'b1;
-      end
-
-      OP_SQ_DB, OP_RQ_DB: begin
-        action.rsp = 1'b1;
-        if (s1_op.kind == OP_SQ_DB) begin
-          action.ok = ready && sq_db_ok;
-          if (action.ok) begin
-            nxt.sq_pi = s1_op.idx;
-          end
-        end else begin
-          action.ok = ready && rq_db_ok;
-          if (action.ok) begin
-            nxt.rq_pi = s1_op.idx;
-          end
-        end
-        action.db_ignored = !action.ok;
-        action.we         = action.ok;
-      end
-
-      OP_OPEN_DONE: begin
-        action.flag_we    = ready;
-        action.parser_bit = 1'b1;
-      end
-
-      OP_ERROR, OP_SEND_ERROR: begin
-        if (ready) begin
-          to_drain     = 1'b1;
-          nxt.cause    = s1_op.status;
-          nxt.sq_noted = (s1_op.kind == OP_SEND_ERROR);
-        end
-      end
-
-      OP_SEND_DONE: begin
-        if (live) begin
-          n_range_data.kind   = RG_SEND;
-          n_range_data.count  = s1_op.idx - cur.sq_ci;
-          n_range_data.lenerr = s1_op.mask;
-          action.range        = (n_range_data.count != '0);
-          nxt.sq_ci           = s1_op.idx;
-          action.we           = 1'b1;
-        end
-      end
-
-      OP_RECV_DONE: begin
-        if (live) begin
-          action.range        = 1'b1;
-          n_range_data.kind   = RG_RECV;
-          n_range_data.first  = s1_op.idx;
-          n_range_data.count  = count_t'(1);
-          n_range_data.bytes  = s1_op.bytes;
-          n_range_data.status = s1_op.status;
-          nxt.rq_ci           = s1_op.idx + 1'b1;
-          action.we           = 1'b1;
-          if (ready && (s1_op.status == ST_DMA_ERROR)) begin
-            to_drain  = 1'b1;
-            nxt.cause = ST_DMA_ERROR;
-          end
-        end
-      end
-
-      OP_FETCH: begin
-        action.we = 1'b1;
-        if (ready && pick.can) begin
-          action.burst         = 1'b1;
-          n_burst_data.qpn     = s1_op.qpn;
-          n_burst_data.is_rq   = pick_rq;
-          n_burst_data.first   = pick_rq ? cur.rq_fi : cur.sq_fi;
-          n_burst_data.entries = pick.entries;
-          n_burst_data.beats   = pick.beats;
-          n_burst_data.addr    = pick.addr;
-          nxt.rq_turn          = !pick_rq;
-          if (pick_rq) begin
-            nxt.rq_fi = pick.next_fi;
-          end else begin
-            nxt.sq_fi = pick.next_fi;
-          end
-          nxt.listed  = pick.more || (pick_rq ? sq_plan.can : rq_plan.can);
-          action.work = nxt.listed;
-        end else begin
-          action.refund = 1'b1;
-          nxt.listed    = 1'b0;
-        end
-      end
-
-      OP_DRAIN_START: begin
-        action.ev  = 1'b1;
-        action.rcv = 1'b1;
-      end
-
-      // Both drain ranges are pushed even when empty, because each carries a mark.
-      OP_DRAIN_SQ, OP_DRAIN_RQ: begin
-        action.range      = 1'b1;
-        action.we         = 1'b1;
-        n_range_data.mark = 1'b1;
-        if (on_rq) begin
-          n_range_data.kind   = RG_DRAIN_RECV;
-          n_range_data.count  = cur.rq_pi - cur.rq_ci;
-          n_range_data.status = ST_FLUSHED;
-          nxt.rq_fi           = cur.rq_pi;
-          nxt.rq_ci           = cur.rq_pi;
-        end else begin
-          n_range_data.kind   = RG_DRAIN_SEND;
-          n_range_data.count  = cur.sq_pi - cur.sq_ci;
-          n_range_data.status = (cur.cause == ST_OK) || cur.sq_noted ? ST_FLUSHED : cur.cause;
-          nxt.sq_fi           = cur.sq_pi;
-          nxt.sq_ci           = cur.sq_pi;
-        end
-      end
-
-      OP_DRAIN_END: begin
-        nxt.state      = (cur.cause == ST_OK) ? QPS_RESET : QPS_ERROR;
-        action.we      = 1'b1;
-        action.flag_we = 1'b1;
-      end
-
-      default: begin
-      end
-    endcase
-
-    if (to_drain) begin
-      nxt.state      = QPS_DRAINING;
-      action.we      = 1'b1;
-      action.flag_we = 1'b1;
-      action.drain   = 1'b1;
-    end
-
-    if (relist) begin
-      nxt.listed  = 1'b1;
-      action.work = 1'b1;
-      action.we   = 1'b1;
-    end
-  end
+  nv_host_qp_decode #(
+      .CFG    (CFG),
+      .setup_t(setup_t),
+      .burst_t(burst_t),
+      .range_t(range_t)
+  ) u_decode (
+      .op        (s1_op),
+      .cur       (cur),
+      .setup     (setup),
+      .nxt       (nxt),
+      .action    (action),
+      .range_data(n_range_data),
+      .burst_data(n_burst_data)
+  );
 
   // STAGE AND OUTPUT REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -884,52 +448,28 @@ module nv_host_qp
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
-
-  property held(valid, ready, data);
-    valid && !ready |=> valid && $stable(
-        data
-    );
-  endproperty
-
-  a_one_grant :
-  assert property ($onehot0({g_err, g_drain, g_cmd, g_cq, g_rcq, g_fetch}));
-  a_turn_one_hot :
-  assert property ($onehot(rr_first));
-  a_pulse_taken :
-  assert property (gen_held |-> g_err);
-  a_cmpl_err_stable :
-  assert property (held(cmpl_err_valid, cmpl_err_ready, cmpl_err_qpn));
-  a_work_room :
+  default disable iff (!rst_n); a_work_room :
   assert property (work_push |-> work_in_ready);
-  a_cmd_stable :
-  assert property (held(cmd_valid, cmd_ready, cmd));
-  a_cq_stable :
-  assert property (held(cq_req_valid, cq_req_ready, cq_req));
-  a_rcq_stable :
-  assert property (held(rcq_req_valid, rcq_req_ready, rcq_req));
-  a_fatal_has_cause :
-  assert property (cq_req_valid && (cq_req.kind == CR_FATAL) |-> cq_req.status != ST_OK);
   a_no_op_in_sweep :
   assert property (sweeping |-> !s0_valid);
   // Only fetched send entries complete, and receive completions come in RQ order
   a_send_done_fetched :
-  assert property (s1_valid && (s1_op.kind == OP_SEND_DONE) && live_state(
+  assert property (s1_valid && (s1_op.kind == OP_SEND_DONE) && nv_qp_live(
       cur.state
   ) |-> (idx_t'(s1_op.idx - cur.sq_ci) <= idx_t'(cur.sq_fi - cur.sq_ci)));
   a_recv_in_order :
-  assert property (s1_valid && (s1_op.kind == OP_RECV_DONE) && live_state(
+  assert property (s1_valid && (s1_op.kind == OP_RECV_DONE) && nv_qp_live(
       cur.state
   ) |-> (s1_op.idx == cur.rq_ci) && (cur.rq_ci != cur.rq_fi));
   a_recv_live :
   assert property (s1_valid && ((s1_op.kind == OP_RECV_DONE) || (s1_op.kind == OP_SEND_DONE)) |->
-    live_state(
+    nv_qp_live(
       cur.state
   ));
   a_fetch_listed :
   assert property (s1_valid && (s1_op.kind == OP_FETCH) |-> cur.listed);
   a_slots_bound :
-  assert property (s1_valid && live_state(
+  assert property (s1_valid && nv_qp_live(
       cur.state
   ) |-> (idx_t'(cur.sq_fi - cur.sq_ci) <= IDX_W'(SLOTS)) &&
       (idx_t'(cur.rq_fi - cur.rq_ci) <= IDX_W'(SLOTS)));

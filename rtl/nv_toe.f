@@ -1,6 +1,7 @@
 rtl/nv_pkg.sv
 rtl/nv_regs_pkg.sv
 rtl/nv_host_pkg.sv
+rtl/nv_host_qp_pkg.sv
 rtl/nv_pipeline_pkg.sv
 rtl/nv_pkt_gen_pkg.sv
 rtl/nv_rx_placement_pkg.sv
@@ -22,6 +23,8 @@ rtl/nv_host_fetch.sv
 rtl/nv_host_if.sv
 rtl/nv_host_jobs.sv
 rtl/nv_host_qp.sv
+rtl/nv_host_qp_arb.sv
+rtl/nv_host_qp_decode.sv
 rtl/nv_ram_fifo.sv
 rtl/nv_ram_queue.sv
 rtl/nv_pipeline.sv

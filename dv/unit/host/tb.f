@@ -7,9 +7,12 @@ syn/models/fakeregfile_64x64.sv
 syn/models/fakeregfile_32x46.sv
 rtl/nv_regs_pkg.sv
 rtl/nv_host_pkg.sv
+rtl/nv_host_qp_pkg.sv
 rtl/nv_ram_fifo.sv
 rtl/nv_host_csr.sv
 rtl/nv_host_qp.sv
+rtl/nv_host_qp_arb.sv
+rtl/nv_host_qp_decode.sv
 rtl/nv_host_fetch.sv
 rtl/nv_host_jobs.sv
 rtl/nv_host_drain.sv

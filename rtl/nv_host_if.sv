@@ -134,7 +134,6 @@ module nv_host_if
 
   localparam int unsigned CMD_EV_DEPTH = 2;
   localparam int unsigned EV_CREDIT_W = $clog2(CMD_EV_DEPTH + 1);
-  localparam int unsigned EV_OUT_DEPTH = 2;
   localparam int unsigned RANGE_DEPTH = 4;
   localparam int unsigned RANGE_CREDIT_W = $clog2(RANGE_DEPTH + 1);
 
@@ -400,55 +399,22 @@ module nv_host_if
       .cnt_axi_error  (fetch_cnt_axi_error)
   );
 
-  // EVENT MERGE
-  // QP commands go ahead of fetched entries. A QP's SEND_WQE events are only made after its
-  // open was queued, and the events of a drained QP leave the fetch path before the drain ends.
-  logic                              cmd_ev_valid;
-  logic                              cmd_ev_ready;
-  ev_t                               cmd_ev;
-  logic                              cmd_ev_in_ready;
-  logic [           EV_CREDIT_W-1:0] cmd_ev_count;
-  logic                              out_in_valid;
-  logic                              out_in_ready;
-  ev_t                               out_in;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(EV_OUT_DEPTH+1)-1:0] out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  nv_fifo #(
-      .T    (ev_t),
-      .DEPTH(CMD_EV_DEPTH)
-  ) u_cmd_ev (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmd_ev_push),
-      .in_ready (cmd_ev_in_ready),
-      .in_data  (cmd_ev_in),
-      .out_valid(cmd_ev_valid),
-      .out_ready(cmd_ev_ready),
-      .out_data (cmd_ev),
-      .count    (cmd_ev_count)
-  );
-
-  assign cmd_ev_credit  = EV_CREDIT_W'(CMD_EV_DEPTH) - cmd_ev_count;
-  assign out_in_valid   = cmd_ev_valid || fetch_ev_valid;
-  assign out_in         = cmd_ev_valid ? cmd_ev : fetch_ev;
-  assign cmd_ev_ready   = out_in_ready;
-  assign fetch_ev_ready = out_in_ready && !cmd_ev_valid;
-
-  nv_fifo #(
-      .T    (ev_t),
-      .DEPTH(EV_OUT_DEPTH)
-  ) u_ev_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_in_valid),
-      .in_ready (out_in_ready),
-      .in_data  (out_in),
-      .out_valid(host_ev_valid),
-      .out_ready(host_ev_ready),
-      .out_data (host_ev),
-      .count    (out_count)
+  // EVENT OUTPUT
+  nv_host_ev_merge #(
+      .ev_t     (ev_t),
+      .CMD_DEPTH(CMD_EV_DEPTH)
+  ) u_events (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_credit   (cmd_ev_credit),
+      .cmd_push     (cmd_ev_push),
+      .cmd_in       (cmd_ev_in),
+      .fetch_valid  (fetch_ev_valid),
+      .fetch_ready  (fetch_ev_ready),
+      .fetch_ev     (fetch_ev),
+      .host_ev_valid(host_ev_valid),
+      .host_ev_ready(host_ev_ready),
+      .host_ev      (host_ev)
   );
 
   // COMPLETIONS
@@ -637,13 +603,6 @@ module nv_host_if
   );
 
 `ifndef SYNTHESIS
-  a_cmd_ev_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_ev_push |-> cmd_ev_in_ready);
-  a_host_ev_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    host_ev_valid && !host_ev_ready |=> host_ev_valid && $stable(
-      host_ev
-  ));
   a_wq_r_taken :
   assert property (@(posedge clk) disable iff (!rst_n) wq_r_valid |-> wq_r_ready);
   a_fills_apart :

@@ -19,6 +19,7 @@ rtl/nv_event_buffer_lists.sv
 rtl/nv_host_cmpl.sv
 rtl/nv_host_csr.sv
 rtl/nv_host_drain.sv
+rtl/nv_host_ev_merge.sv
 rtl/nv_host_fetch.sv
 rtl/nv_host_if.sv
 rtl/nv_host_jobs.sv

@@ -16,6 +16,7 @@ rtl/nv_host_qp_decode.sv
 rtl/nv_host_fetch.sv
 rtl/nv_host_jobs.sv
 rtl/nv_host_drain.sv
+rtl/nv_host_ev_merge.sv
 rtl/nv_axi_mux.sv
 rtl/nv_host_cmpl.sv
 rtl/nv_host_if.sv

@@ -45,7 +45,9 @@ module nv_host_qp_decode
   // and the beat count are worked out for each bound and picked, not added after the pick.
   // The posted count is compared uncapped, because where that differs from the capped count
   // the free slots are the same number. Its upper bits are checked for zero and only its low
-  // bits compared with a bound, so that no compare waits on a full-width carry.
+  // bits compared with a bound, so that no compare waits on a full-width carry. The entries
+  // fetched and not yet completed never outnumber the slots, so their count is taken from the
+  // low bits of the indices alone.
   function automatic burst_beats_t beats_of(input logic odd, input logic [SLOT_CNT_W-1:0] count);
     return BURST_BEAT_W'((SLOT_CNT_W'(odd) + count + 1'b1) >> 1);
   endfunction
@@ -54,7 +56,7 @@ module nv_host_qp_decode
                                        input idx_t pi, input idx_t fi, input idx_t ci);
     plan_t                      plan;
     idx_t                       avail;
-    idx_t                       used;
+    logic      [SLOT_CNT_W-1:0] used;
     logic      [SLOT_CNT_W-1:0] room;
     ring_log_t                  wrap_log;
     idx_t                       wrap_mask;
@@ -64,8 +66,8 @@ module nv_host_qp_decode
     logic                       avail_in_wrap;
     idx_t                       pos;  // line of the first entry in the ring
     avail         = pi - fi;
-    used          = fi - ci;
-    room          = (used < IDX_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) - SLOT_CNT_W'(used) : '0;
+    used          = SLOT_CNT_W'(fi) - SLOT_CNT_W'(ci);
+    room          = (used < SLOT_CNT_W'(SLOTS)) ? SLOT_CNT_W'(SLOTS) - used : '0;
     wrap_log      = (log2 > PAGE_LOG) ? PAGE_LOG : log2;
     wrap_mask     = (IDX_W'(1) << wrap_log) - 1'b1;
     wrap          = WRAP_W'(~fi & wrap_mask) + 1'b1;

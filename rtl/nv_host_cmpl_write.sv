@@ -315,6 +315,7 @@ module nv_host_cmpl_write
   logic    rw_out_valid;
   rw_out_t rw_out_head;
   logic    rw_out_match;
+  // The queue is paced by its in_ready, so its level is not read.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RW_OUT_DEPTH+1)-1:0] rw_out_count;
   /* verilator lint_on UNUSEDSIGNAL */

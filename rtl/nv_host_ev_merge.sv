@@ -36,6 +36,7 @@ module nv_host_ev_merge
   logic                           out_in_valid;
   logic                           out_in_ready;
   ev_t                            out_in;
+  // The queue is paced by its in_ready, so its level is not read.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -984,39 +984,59 @@ package nv_tb_recovery_pkg;
       tb_error($sformatf("%s: QP %0d of engine %0d still ready", what, qpn, e));
     endtask
 
-    // The drain may end during the pause, since the frames it waits for are
-    // dropped, but the pause is not held for ever if it does not
-    task hold_pause(input int e, input int qpn, input int target);
+    // Polls QP_STAT until the QP reaches the state that ends its drain and
+    // gives the time of that read's response. The drain waits for a frame of
+    // the QP that holds the paused stream, so it may end only after the pause.
+    task wait_drained(input int e, input int qpn, input int target, input int limit, inout realtime done);
       int state = QP_STATE_DRAINING;
       int status;
-      for (int waited = 0; waited < 20000 && state != target; waited += 64) begin
+      for (int waited = 0; waited < limit && done == 0; waited += 64) begin
         repeat (64) @(tick);
         host_qp_state(e, qpn, state, status);
+        if (state == target) done = hosts[e].axil.last_read_time;
       end
     endtask
 
-    // The pause ends, then no frame of the QP may have started after the
-    // read, and the transmit counters add up to the link's frames. How many
-    // frames were dropped depends on how far the generator's reads and
-    // framer had got with the QP when it left ready (read latency, staging
-    // and the resends a timeout added), which the model does not follow, so
-    // TX_NOT_READY is only held to at least one.
-    task check_not_ready_sends(input string what, input nv_tb_qp_tx_watch watch, input realtime moment);
+    // The pause ends, and the frames of the QP that started after the read
+    // that showed it no longer ready are counted. One frame may be among them,
+    // and only one whose first beat was already offered before that read,
+    // because a stream source cannot take back a valid beat. No frame of the
+    // QP may start after the read that shows its drain ended. How many frames
+    // were dropped depends on how far the generator's reads and framer had
+    // got with the QP when it left ready (read latency, staging and the
+    // resends a timeout added), which the model does not follow, so
+    // TX_NOT_READY is only held to at least one where more frames wait than
+    // the one at the head of the stream.
+    task check_not_ready_sends(input string what, input nv_tb_qp_tx_watch watch, input realtime moment,
+                               input int qpn, input int target, input bit expect_drops);
       int unsigned counts[NUM_COUNTERS];
       int unsigned sent;
-      int late = watch.after(moment);
+      int late;
+      int held;
+      int after_drain;
+      realtime done = 0;
+      wait_drained(0, qpn, target, 20000, done);
       links[0].tx_paused = 0;
+      wait_drained(0, qpn, target, 20000, done);
       repeat (3000) @(tick);
       hosts[0].read_counters(counts);
       sent = counts[counter_index("TX_DATA_PKTS")] + counts[counter_index("TX_RETX_PKTS")] +
              counts[counter_index("TX_ACK_PKTS")];
       late = watch.after(moment);
-      $display("figure: %s frames of the QP started: %0d in all, %0d after the QP_STAT read; TX_NOT_READY %0d; TX_DATA_PKTS + TX_RETX_PKTS + TX_ACK_PKTS %0d, link frames %0d",
-               what, watch.starts.size(), late, counts[counter_index("TX_NOT_READY")], sent, links[0].frames);
-      if (late != 0)
-        tb_error($sformatf("%s: %0d frames of the QP started on A's transmit stream after the QP_STAT read at %0t that showed it no longer ready (first at %0t), %0d of them offered since before that read",
-                           what, late, moment, watch.starts[watch.starts.size() - late], watch.offered_before(moment)));
-      if (counts[counter_index("TX_NOT_READY")] == 0)
+      held = watch.offered_before(moment);
+      after_drain = (done == 0) ? 0 : watch.after(done);
+      $display("figure: %s frames of the QP started: %0d in all, %0d after the QP_STAT read that showed it no longer ready (%0d offered before it), %0d after the read that showed its drain ended; TX_NOT_READY %0d; TX_DATA_PKTS + TX_RETX_PKTS + TX_ACK_PKTS %0d, link frames %0d",
+               what, watch.starts.size(), late, held, after_drain, counts[counter_index("TX_NOT_READY")], sent,
+               links[0].frames);
+      if (late > 1 || late != held)
+        tb_error($sformatf("%s: %0d frames of the QP started on A's transmit stream after the QP_STAT read at %0t that showed it no longer ready, %0d of them offered since before that read; at most that one frame may",
+                           what, late, moment, held));
+      if (done == 0)
+        tb_error($sformatf("%s: the drain of the QP did not end after the pause", what));
+      else if (after_drain != 0)
+        tb_error($sformatf("%s: %0d frames of the QP started after the QP_STAT read at %0t that showed its drain ended",
+                           what, after_drain, done));
+      if (expect_drops && counts[counter_index("TX_NOT_READY")] == 0)
         tb_error($sformatf("%s: TX_NOT_READY is 0, but frames of the QP were held by the pause", what));
       if (sent != links[0].frames)
         tb_error($sformatf("%s: TX_DATA_PKTS + TX_RETX_PKTS + TX_ACK_PKTS is %0d, the link saw %0d frames", what, sent,
@@ -1026,8 +1046,8 @@ package nv_tb_recovery_pkg;
     // RETRY LIMIT DURING A PAUSE
     // Every data frame of the QP is lost on the link, and the pause starts
     // once they have all left. The first timeout stages a resend behind the
-    // pause, the second passes the retry limit of one, and the resend must
-    // then never start.
+    // pause and the second passes the retry limit of one. The resend, offered
+    // at the head of the stream, is the one frame that may still start.
     task pause_retry_limit(input int qpn_a, input int qpn_b);
       nv_tb_silence_filter filter = new(qpn_b);
       nv_tb_qp_tx_watch watch = new(qpn_b, IP_B);
@@ -1046,11 +1066,10 @@ package nv_tb_recovery_pkg;
       links[0].tx_paused = 1;
       read_counter(0, "PP_RETX_REQ", requests);
       wait_not_ready(what, 0, qpn_a, 0, moment);
-      hold_pause(0, qpn_a, QP_STATE_ERROR);
       read_counter(0, "PP_RETX_REQ", later_requests);
       if (later_requests == requests)
         tb_error($sformatf("%s: no resend was requested during the pause, so none was held", what));
-      check_not_ready_sends(what, watch, moment);
+      check_not_ready_sends(what, watch, moment, qpn_a, QP_STATE_ERROR, 0);
       wait_qp_state(0, qpn_a, QP_STATE_ERROR);
       expect_qp_state(0, qpn_a, QP_STATE_ERROR, ST_RETRY_EXCEEDED);
       host_qp_reset(1, qpn_b);
@@ -1079,8 +1098,7 @@ package nv_tb_recovery_pkg;
       repeat (2000) @(tick);
       host_qp_reset(0, qpn_a);
       wait_not_ready(what, 0, qpn_a, 1, moment);
-      hold_pause(0, qpn_a, QP_STATE_RESET);
-      check_not_ready_sends(what, watch, moment);
+      check_not_ready_sends(what, watch, moment, qpn_a, QP_STATE_RESET, 1);
       wait_qp_state(0, qpn_a, QP_STATE_RESET);
       if (links[0].data_frames >= model.packets_expected[0])
         tb_error($sformatf("%s: all %0d packets left, so none was held by the pause", what, links[0].data_frames));

@@ -205,8 +205,8 @@ the README.
        cycle, and the completion writer and the fetch hold theirs until
        taken, so nothing is queued. A failed completion write is written
        again, with DMA_ERROR only on the entry whose error takes its QP out
-       of ready, and a rewrite that fails as well sets the ring's lost flag
-       in ``CQ_STAT``. The drain writes its error status only when no send
+       of ready, and a rewrite that fails as well puts the ring in error
+       (row 31). The drain writes its error status only when no send
        completion of the QP carries DMA_ERROR already.
      - ``host_if`` unit test (errors on 64 QPs in one burst, failed wr_id
        read, failed completion write), ``cmpl_writer``, ``cq_write_beat``
@@ -269,3 +269,76 @@ the README.
        packet lost, none resent), ``tx_pause_timeout``,
        ``retry_in_flight``, pipeline and generator unit tests, protocol
        model
+   * - 29
+     - The corner-case tests of a timeout meeting the emptying ACK and of a
+       timer event at a full buffer pass at 256 QPs, but their cover points
+       are never hit there. A covergroup in a module bound into both
+       engines sampled engine B alone in Verilator, and both cases happen
+       in engine A, so the tests could pass without reaching their case.
+     - verification gap
+     - Every covergroup is sampled through ``sample()`` from its own
+       engine's processes. Each of the five corner cases is counted per
+       engine, and its test fails when the count is zero or fewer than two
+       cover modules are bound. A timer event waiting at a full buffer with
+       none of the causes the specification allows is an assertion.
+     - ``timeout_ack_race``, ``timer_full_buffer``,
+       ``timer_burst_full_buffer``, ``event_spacing``, ``psn_wrap``,
+       ``burst_psn_wrap``, ``late_duplicate``, ``make coverage``
+   * - 30
+     - A resend dropped at issue (TX_RETX_DROPPED) was never reached by a
+       test, so the drop path and its counter were unchecked.
+     - verification gap
+     - A directed test holds 16 packets of a message in the link and sweeps
+       the hold time until an ACK moves snd_una past a resend inside the
+       generator's table pipeline.
+     - ``retx_dropped_at_issue``
+   * - 31
+     - A completion write fails and so does its rewrite, on two lines of one
+       ring. Each slot stays stale and only a per-ring flag is set, so
+       software cannot tell which slot is lost and waits on it for ever.
+     - hang
+     - The ring enters error at the first failed rewrite. ``CQ_ERR_INDEX``
+       gives that slot, no later write of the ring starts, and completions
+       not written count in HI_CQ_ERROR until ``CQ_CMD`` sets the ring up
+       again.
+     - ``cq_rewrite_fail_twice``, ``cmpl_writer``, ``host_if``
+   * - 32
+     - A QP reaches its retry limit during a MAC pause. When the pause
+       ends, 31 frames staged for it still leave, and the peer places and
+       may complete messages that the sender reports FLUSHED.
+     - data corruption
+     - The flush stops the QP's frames in the generator. Frames that have
+       not started are dropped and counted in TX_NOT_READY, and the one
+       frame whose first beat is already offered is finished. The drain
+       ends only after the QP's last beat has left.
+     - ``tx_pause_timeout``, ``tx_pause_reset``, packet generator unit test
+   * - 33
+     - One QP receives at line rate while 16 others complete single-packet
+       messages. Placement holds the hot QP's RX_COMPLETE behind its queued
+       RX_DATA, and every completion behind it waits too: up to 9,056 cycles
+       in the placement unit test.
+     - target miss
+     - A held completion goes back to the tail of the completion ring, and
+       the head is checked against the queued RX_DATA one cycle ahead, so
+       other QPs' completions pass it.
+     - placement unit test (hot QP beside 16 QPs, wait bound and per-QP
+       order), ``hot_cpl_latency``
+   * - 34
+     - At full size the read of the host interface's QP state RAM feeds
+       the QP table's decision in the same cycle and misses 320 MHz by
+       83.9 ps in the whole-design netlist.
+     - target miss
+     - The read is registered in a stage of its own, and a bypass merges
+       the words of the three operations ahead, so operations on one QP
+       still run back to back.
+     - ``make synth``, ``host_if`` unit test
+   * - 35
+     - The synthesis front end reports reads past the end of a 34-entry
+       FIFO and of the 28-entry counter table, and unknown values reaching
+       two-state logic, while the elaboration check passes.
+     - simulation and netlist may differ
+     - Both stores are read through power-of-two tables, the RAM macros are
+       black boxes in the check (the unknown values came from their
+       simulation model), and the check fails on any warning not waived
+       with its reason.
+     - ``make elab``

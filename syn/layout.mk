@@ -37,3 +37,5 @@ export PORT_CLOCK_LATENCY = $(if $(filter host_if,$(UNIT)),425,150)
 export HOLD_SLACK_MARGIN = 20
 
 export POST_FINAL_REPORT_TCL = $(NV_ROOT)/syn/layout_checks.tcl
+
+export POST_CTS_TCL = $(NV_ROOT)/syn/clock_tree.tcl

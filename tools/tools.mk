@@ -43,11 +43,18 @@ EQUIV_UNIT_SYNTH_RUN = $(MAKE) --no-print-directory -f tools/eqcheck.mk SYNTH_CO
 # Gate-level simulation: cell models without their timing
 SIM_GATE_OPT := -nospecify
 
+# Clock tree skew limit of the router (-max_skew, 50 ps) for the units with the deepest trees.
+# Without it the router lets the tree's skew grow to a tenth of the period (about 310 ps on
+# receive placement), which its hold repair then pays for. The flow's own options are kept.
+PNR_SKEW_UNITS := rx_placement host_if
+PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 50
+
 # Layout of one unit's 256-QP netlist by the OpenROAD flow with the router in place of openroad.
 # The first call copies the netlist in; -o then keeps later calls from redoing every stage.
 PNR_UNIT_WORK = $(abspath $(call UNIT_DIR,$(1))/pnr)
 PNR_UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout.mk) \
   UNIT=$(1) WORK_HOME=$(call PNR_UNIT_WORK,$(1)) OPENROAD_EXE=$(shell command -v laypnr) \
+  $(if $(filter $(PNR_SKEW_UNITS),$(1)),CTS_ARGS="$(PNR_CTS_ARGS)") \
   SYNTH_NETLIST_FILES=$(abspath $(call UNIT_DIR,$(1))/synth/nv_$(1)_layout.v)
 PNR_UNIT_RESULTS = $(call PNR_UNIT_WORK,$(1))/results/asap7/nv_$(1)_layout/base
 PNR_UNIT_REPORTS = $(call PNR_UNIT_WORK,$(1))/reports/asap7/nv_$(1)_layout/base

@@ -61,3 +61,6 @@ PNR_UNIT_REPORTS = $(call PNR_UNIT_WORK,$(1))/reports/asap7/nv_$(1)_layout/base
 PNR_UNIT_LOGS = $(call PNR_UNIT_WORK,$(1))/logs/asap7/nv_$(1)_layout/base
 PNR_UNIT_RUN = $(call PNR_UNIT_FLOW,$(1)) synth && $(call PNR_UNIT_FLOW,$(1)) \
   -o $(call PNR_UNIT_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_UNIT_RESULTS,$(1))/1_2_yosys.sdc finish
+# The same up to clock tree synthesis only
+PNR_UNIT_CTS_RUN = $(call PNR_UNIT_FLOW,$(1)) synth && $(call PNR_UNIT_FLOW,$(1)) \
+  -o $(call PNR_UNIT_RESULTS,$(1))/1_2_yosys.v -o $(call PNR_UNIT_RESULTS,$(1))/1_2_yosys.sdc cts

@@ -115,6 +115,14 @@ pnr-unit-%:
 	  --logs $(call PNR_UNIT_LOGS,$*) > $(call UNIT_DIR,$*)/pnr_check.txt; \
 	  status=$$?; cat $(call UNIT_DIR,$*)/pnr_check.txt $(call UNIT_DIR,$*)/pnr_time.txt; exit $$status
 
+# Clock tree of one unit, without routing: the flow up to clock tree synthesis, then the tree's
+# latency at each corner
+pnr-cts-unit-%:
+	rm -f $(call PNR_UNIT_REPORTS,$*)/4_clock_tree.rpt
+	$(call SYNTH_UNIT_RUN,$*)
+	$(call PNR_UNIT_CTS_RUN,$*)
+	cat $(call PNR_UNIT_REPORTS,$*)/4_clock_tree.rpt
+
 # PROTOCOL MODELS (outside CI)
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model

@@ -27,11 +27,13 @@ export TNS_END_PERCENT = 100
 export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
 
 # PORT CLOCK LATENCY (ps)
-# The host interface's tree reaches its registers about 450 to 570 ps after the source at WC and
-# 250 to 340 ps at BC, far later than the smaller units' trees, and with the common 150 ps its
-# inputs needed more hold buffers than the repair may insert. Its neighbours sit on the same
-# balanced chip tree, so its ports take a latency near the middle of its own two corners.
-export PORT_CLOCK_LATENCY = $(if $(filter host_if,$(UNIT)),425,150)
+# The trees of the host interface and receive placement, balanced to 50 ps, reach their registers
+# about 410 to 490 ps after the source at WC and 210 to 320 ps at BC, so no one latency lies
+# within both corners. Their ports take the late end of the BC tree. Hold at an output is then
+# nearly met at BC, and the inputs are padded at WC, where a hold buffer adds two to three
+# times the delay that it adds at BC.
+PORT_LATENCY_UNITS = host_if:310 rx_placement:260
+export PORT_CLOCK_LATENCY = $(or $(patsubst $(UNIT):%,%,$(filter $(UNIT):%,$(PORT_LATENCY_UNITS))),150)
 
 # Hold repair margin (ps)
 export HOLD_SLACK_MARGIN = 20

@@ -28,11 +28,12 @@ export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
 
 # PORT CLOCK LATENCY (ps)
 # The trees of the host interface and receive placement, balanced to 50 ps, reach their registers
-# about 410 to 490 ps after the source at WC and 210 to 320 ps at BC, so no one latency lies
-# within both corners. Their ports take the late end of the BC tree. Hold at an output is then
-# nearly met at BC, and the inputs are padded at WC, where a hold buffer adds two to three
-# times the delay that it adds at BC.
-PORT_LATENCY_UNITS = host_if:310 rx_placement:260
+# about 460 to 550 ps after the source at WC and 260 to 350 ps at BC, so no one latency lies
+# within both corners. Their ports take 260 ps, just before the earliest BC register: routing
+# brings the BC tree some 30 ps earlier than clock tree synthesis estimates, and an output of
+# such a register has little logic before its port. The inputs are padded at WC instead, where
+# a hold buffer adds two to three times the delay that it adds at BC.
+PORT_LATENCY_UNITS = host_if:260 rx_placement:260
 export PORT_CLOCK_LATENCY = $(or $(patsubst $(UNIT):%,%,$(filter $(UNIT):%,$(PORT_LATENCY_UNITS))),150)
 
 # Hold repair margin (ps)

@@ -28,7 +28,7 @@ export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
 
 # PORT CLOCK LATENCY (ps)
 # The trees of the host interface and receive placement, balanced to 50 ps, reach their registers
-# about 460 to 550 ps after the source at WC and 260 to 350 ps at BC, so no one latency lies
+# about 440 to 550 ps after the source at WC and 260 to 350 ps at BC, so no one latency lies
 # within both corners. Their ports take 260 ps, just before the earliest BC register: routing
 # brings the BC tree some 30 ps earlier than clock tree synthesis estimates, and an output of
 # such a register has little logic before its port. The inputs are padded at WC instead, where

@@ -27,13 +27,18 @@ export TNS_END_PERCENT = 100
 export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
 
 # PORT CLOCK LATENCY (ps)
-# The host interface's tree reaches its registers about 450 to 570 ps after the source at WC and
-# 250 to 340 ps at BC, far later than the smaller units' trees, and with the common 150 ps its
-# inputs needed more hold buffers than the repair may insert. Its neighbours sit on the same
-# balanced chip tree, so its ports take a latency near the middle of its own two corners.
-export PORT_CLOCK_LATENCY = $(if $(filter host_if,$(UNIT)),425,150)
+# The trees of the host interface and receive placement, balanced to 50 ps, reach their registers
+# about 440 to 550 ps after the source at WC and 260 to 350 ps at BC, so no one latency lies
+# within both corners. Their ports take 260 ps, just before the earliest BC register: routing
+# brings the BC tree some 30 ps earlier than clock tree synthesis estimates, and an output of
+# such a register has little logic before its port. The inputs are padded at WC instead, where
+# a hold buffer adds two to three times the delay that it adds at BC.
+PORT_LATENCY_UNITS = host_if:260 rx_placement:260
+export PORT_CLOCK_LATENCY = $(or $(patsubst $(UNIT):%,%,$(filter $(UNIT):%,$(PORT_LATENCY_UNITS))),150)
 
 # Hold repair margin (ps)
 export HOLD_SLACK_MARGIN = 20
 
 export POST_FINAL_REPORT_TCL = $(NV_ROOT)/syn/layout_checks.tcl
+
+export POST_CTS_TCL = $(NV_ROOT)/syn/clock_tree.tcl

@@ -117,8 +117,8 @@ module nv_pkt_gen
   read_id_t                      data_free_id;
   logic                          retx_free;
   read_id_t                      retx_free_id;
-  logic                          pkt_start;
-  logic                          pkt_sent;
+  logic                          stream_held;
+  qpn_t                          stream_qpn;
   logic                          cnt_data;
   logic                          cnt_retx;
   logic                          cnt_ack;
@@ -249,8 +249,8 @@ module nv_pkt_gen
       .data_free_id     (data_free_id),
       .retx_free        (retx_free),
       .retx_free_id     (retx_free_id),
-      .pkt_start        (pkt_start),
-      .pkt_sent         (pkt_sent),
+      .stream_held      (stream_held),
+      .stream_qpn       (stream_qpn),
       .dma_err_valid    (dma_err_valid),
       .dma_err          (dma_err),
       .fence_req        (fence_req),
@@ -292,8 +292,8 @@ module nv_pkt_gen
       .data_free_id  (data_free_id),
       .retx_free     (retx_free),
       .retx_free_id  (retx_free_id),
-      .pkt_start     (pkt_start),
-      .pkt_sent      (pkt_sent),
+      .stream_held   (stream_held),
+      .stream_qpn    (stream_qpn),
       .stop_valid    (flush_mark_valid),
       .stop_qpn      (flush_mark_qpn),
       .stg_re        (stg_re),

@@ -36,8 +36,8 @@ module nv_pkt_gen_frame
     output read_id_t               data_free_id,
     output logic                   retx_free,
     output read_id_t               retx_free_id,
-    output logic                   pkt_start,
-    output logic                   pkt_sent,
+    output logic                   stream_held,
+    output qpn_t                   stream_qpn,
 
     // QP that stops now
     input logic stop_valid,
@@ -101,6 +101,8 @@ module nv_pkt_gen_frame
   logic       frame_drop;  // a taken frame dropped at the output
   nv_pg_pkt_t ack_pkt;
 
+  // The queued request carries its QP.
+  /* verilator lint_off PINCONNECTEMPTY */
   nv_pkt_gen_stopq #(
       .T    (nv_pg_ack_t),
       .DEPTH(ACK_DEPTH)
@@ -114,10 +116,12 @@ module nv_pkt_gen_frame
       .out_valid (ack_valid),
       .out_ready (ack_take || ack_drop),
       .out_data  (ack_head),
+      .out_qpn   (),
       .out_stop  (ack_stop),
       .stop_valid(stop_valid),
       .stop_qpn  (stop_qpn)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign ack_live = ack_valid && !ack_stop;
 
@@ -478,6 +482,7 @@ module nv_pkt_gen_frame
   int                       header_bytes;
   nv_pg_beat_t              out_in;
   logic                     out_push;
+  logic                     pkt_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -589,7 +594,8 @@ module nv_pkt_gen_frame
       .tx_tdata   (tx_tdata),
       .tx_tkeep   (tx_tkeep),
       .tx_tlast   (tx_tlast),
-      .frame_done (pkt_sent),
+      .stream_held(stream_held),
+      .stream_qpn (stream_qpn),
       .frame_drop (frame_drop),
       .cnt_data   (cnt_data),
       .cnt_retx   (cnt_retx),

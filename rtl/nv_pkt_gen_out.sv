@@ -26,8 +26,11 @@ module nv_pkt_gen_out
     output logic [KEEP_W-1:0] tx_tkeep,
     output logic              tx_tlast,
 
+    // Frame whose first beat is offered or whose last beat is not yet taken, one cycle late
+    output logic stream_held,
+    output qpn_t stream_qpn,
+
     // Frame events
-    output logic frame_done,  // last beat sent or dropped
     output logic frame_drop,  // first beat dropped
     output logic cnt_data,
     output logic cnt_retx,
@@ -66,6 +69,7 @@ module nv_pkt_gen_out
   logic frame_ready;
   logic frame_in_ready;
   logic frame_stop;
+  qpn_t frame_qpn;
 
   /* verilator lint_off PINCONNECTEMPTY */
   nv_pkt_gen_stopq #(
@@ -81,6 +85,7 @@ module nv_pkt_gen_out
       .out_valid (frame_valid),
       .out_ready (frame_ready),
       .out_data  (),
+      .out_qpn   (frame_qpn),
       .out_stop  (frame_stop),
       .stop_valid(stop_valid),
       .stop_qpn  (stop_qpn)
@@ -114,21 +119,49 @@ module nv_pkt_gen_out
   end
 
   // STREAM
-  assign tx_tvalid  = out_valid && !drop_beat;
-  assign tx_tdata   = out_head.data;
-  assign tx_tkeep   = out_head.keep;
-  assign tx_tlast   = out_head.last;
+  assign tx_tvalid = out_valid && !drop_beat;
+  assign tx_tdata  = out_head.data;
+  assign tx_tkeep  = out_head.keep;
+  assign tx_tlast  = out_head.last;
 
-  assign frame_done = (tx_tvalid && tx_tready && tx_tlast) || (drop_beat && out_head.last);
-  assign cnt_data   = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_DATA);
-  assign cnt_retx   = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_RETX);
-  assign cnt_ack    = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_ACK);
+  assign cnt_data  = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_DATA);
+  assign cnt_retx  = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_RETX);
+  assign cnt_ack   = tx_tvalid && tx_tready && tx_tlast && (out_head.kind == PK_ACK);
+
+  // FRAME ON THE STREAM
+  // A flush of the QP waits on this, so a frame once offered is followed to its last beat.
+  logic sending;
+  qpn_t sending_qpn;
+  logic offer_first;
+
+  assign offer_first = tx_tvalid && out_head.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sending     <= 1'b0;
+      stream_held <= 1'b0;
+    end else begin
+      if (tx_tvalid && tx_tready) begin
+        sending <= !tx_tlast;
+      end
+      stream_held <= sending || offer_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_first && tx_tready) begin
+      sending_qpn <= frame_qpn;
+    end
+    stream_qpn <= sending ? sending_qpn : frame_qpn;
+  end
 
 `ifndef SYNTHESIS
   a_frame_room :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> frame_in_ready);
   a_frame_known :
   assert property (@(posedge clk) disable iff (!rst_n) head_first |-> frame_valid);
+  a_sending_head :
+  assert property (@(posedge clk) disable iff (!rst_n) sending |-> !offer_first);
   a_drop_whole :
   assert property (@(posedge clk) disable iff (!rst_n) dropping && out_valid |-> !out_head.first);
   a_tx_stable :

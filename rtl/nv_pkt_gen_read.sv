@@ -65,8 +65,10 @@ module nv_pkt_gen_read
     input  read_id_t           data_free_id,
     input  logic               retx_free,
     input  read_id_t           retx_free_id,
-    input  logic               pkt_start,
-    input  logic               pkt_sent,
+
+    // Frame holding the transmit stream
+    input logic stream_held,
+    input qpn_t stream_qpn,
 
     // Errors and fence
     output logic     dma_err_valid,
@@ -78,7 +80,6 @@ module nv_pkt_gen_read
   localparam int unsigned ID_IDX_W = $clog2(NID);
   localparam int unsigned FLUSH_DEPTH = 4;
   localparam int unsigned FLUSH_AW = $clog2(FLUSH_DEPTH);
-  localparam int unsigned PKT_CNT_W = 8;  // packets between the emitter and the TX port
 
   localparam int unsigned RS_W = (NRETX > 1) ? $clog2(NRETX) : 1;
 
@@ -513,18 +514,14 @@ module nv_pkt_gen_read
   end
 
   // FLUSH TRACKING
-  // A flush waits for the chunks of its QP, then for every packet started by then to leave.
-  logic                 flush_valid  [FLUSH_DEPTH];
-  qpn_t                 flush_qpn    [FLUSH_DEPTH];
-  logic [      NID-1:0] flush_wait   [FLUSH_DEPTH];
-  logic [ FLUSH_AW-1:0] flush_head;
-  logic [ FLUSH_AW-1:0] flush_tail;
-  logic                 flush_drain;
-  logic                 flush_pop;
-  logic [PKT_CNT_W-1:0] pkts_started;
-  logic [PKT_CNT_W-1:0] pkts_sent;
-  logic [PKT_CNT_W-1:0] drain_target;
-  logic [PKT_CNT_W-1:0] drain_left;
+  // A flush waits for the chunks of its QP, then for a frame of the QP that holds the stream.
+  // The other frames of the QP were marked at the flush and never reach the stream.
+  logic                flush_valid[FLUSH_DEPTH];
+  qpn_t                flush_qpn  [FLUSH_DEPTH];
+  logic [     NID-1:0] flush_wait [FLUSH_DEPTH];
+  logic [FLUSH_AW-1:0] flush_head;
+  logic [FLUSH_AW-1:0] flush_tail;
+  logic                flush_pop;
 
   always_comb begin
     for (int idx = 0; idx < NID; idx++) begin
@@ -532,31 +529,20 @@ module nv_pkt_gen_read
     end
   end
 
-  assign drain_left = drain_target - pkts_sent;
-  assign flush_pop  = flush_drain && (drain_left[PKT_CNT_W-1] || (drain_left == '0));
+  assign flush_pop = flush_valid[flush_head] && (flush_wait[flush_head] == '0) &&
+      !(stream_held && (stream_qpn == flush_qpn[flush_head]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_head       <= '0;
       flush_tail       <= '0;
-      flush_drain      <= 1'b0;
       flush_done_valid <= 1'b0;
-      pkts_started     <= '0;
-      pkts_sent        <= '0;
-      drain_target     <= '0;
       for (int entry = 0; entry < FLUSH_DEPTH; entry++) begin
         flush_valid[entry] <= 1'b0;
       end
     end else begin
-      pkts_started     <= pkts_started + PKT_CNT_W'(pkt_start);
-      pkts_sent        <= pkts_sent + PKT_CNT_W'(pkt_sent);
       flush_done_valid <= flush_pop;
-      if (!flush_drain && flush_valid[flush_head] && (flush_wait[flush_head] == '0)) begin
-        flush_drain  <= 1'b1;
-        drain_target <= pkts_started;
-      end
       if (flush_pop) begin
-        flush_drain             <= 1'b0;
         flush_valid[flush_head] <= 1'b0;
         flush_head              <= flush_head + 1'b1;
       end

@@ -15,6 +15,7 @@ module nv_pkt_gen_stopq
     output logic out_valid,
     input  logic out_ready,
     output T     out_data,
+    output qpn_t out_qpn,
     output logic out_stop,
 
     // QP that stops now
@@ -34,6 +35,7 @@ module nv_pkt_gen_stopq
   assign in_ready  = (count != (AW + 1)'(DEPTH));
   assign out_valid = (count != '0);
   assign out_data  = mem[rd_ptr];
+  assign out_qpn   = entry_qpn[rd_ptr];
   assign out_stop  = stopped[rd_ptr];
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;

@@ -207,6 +207,8 @@ module tb_pktgen;
   longint             q_err_pkts     [MAXQ];
   longint             q_flush_ticket [MAXQ];
   longint             q_wire         [MAXQ];  // frames of every kind on the wire
+  longint             q_last_end     [MAXQ];  // cycle the last beat of its last frame was taken
+  longint             q_done_cycle   [MAXQ];  // cycle of its last flush_done
   longint             model_not_ready = 0;
   longint             seen_not_ready = 0;
 
@@ -912,15 +914,19 @@ module tb_pktgen;
   longint offer_cycle = 0;
   bit     offer_open = 1'b0;
 
+  int     stream_idx = -1;  // QP of the frame whose first beat was taken, while it lasts
+
   // First beat of a frame taken: no frame of a flushed QP is offered from STOP_CYCLES after its
   // GI_FLUSH was taken.
   function automatic void first_beat();
     int unsigned qpn;
     qpn = {tx_tdata[8*34+:8], tx_tdata[8*35+:8]} - 16'hC000;
+    stream_idx = -1;
     if (qidx_of.exists(qpn)) begin
       int     idx;
       longint ticket;
-      idx    = qidx_of[qpn];
+      idx        = qidx_of[qpn];
+      stream_idx = idx;
       ticket = q_flush_ticket[idx];
       q_wire[idx]++;
       if (q_flushing[idx] && (items_done > ticket) &&
@@ -946,6 +952,8 @@ module tb_pktgen;
           if (tx_tkeep[b]) frame_buf.push_back(tx_tdata[8*b+:8]);
         end
         if (tx_tlast) begin
+          if (stream_idx >= 0) q_last_end[stream_idx] = cycle;
+          stream_idx = -1;
           tx_bytes += frame_buf.size();
           tx_frames += 1;
           check_frame(frame_buf);
@@ -1018,9 +1026,10 @@ module tb_pktgen;
           foreach (resend_exp[key]) begin
             if (int'(key >> 32) == idx) resend_exp.delete(key);
           end
-          q_pending[idx]   = 0;
-          q_probe_out[idx] = 1'b0;
-          q_flushing[idx]  = 1'b0;
+          q_pending[idx]    = 0;
+          q_probe_out[idx]  = 1'b0;
+          q_flushing[idx]   = 1'b0;
+          q_done_cycle[idx] = cycle;
           q_open[idx]      = 1'b0;
           model_not_ready += q_committed[idx] - q_sent[idx] - q_err_pkts[idx];
           q_committed[idx] = 0;
@@ -1423,6 +1432,137 @@ module tb_pktgen;
     close_qp(b_idx);
   endtask
 
+  // A flush while a frame holds the stream under a MAC pause. When the frame is the flushed
+  // QP's own (a data frame offered or started, or an ACK frame offered), flush_done must wait
+  // for its last beat, so it cannot come during the pause. When the frame is another QP's and
+  // the flushed QP has only ACK frames behind it, flush_done must come during the pause.
+  typedef enum int {
+    HOLD_OFFERED,
+    HOLD_STARTED,
+    HOLD_ACK,
+    HOLD_OTHER
+  } hold_e;
+
+  localparam int HOLD_CYCLES = 300;  // pause kept after the flush
+  localparam int HOLD_DONE_CYCLES = 40;  // flush to flush_done when nothing of the QP is held
+
+  task automatic phase_flush_held(input hold_e mode);
+    int     a_idx;
+    int     b_idx;
+    int     a_acks;
+    longint start;
+    longint seen0;
+    longint wire0;
+    longint flush_cycle;
+    longint dropped;
+    int     held_frames;
+    a_idx      = 4;
+    b_idx      = 5;
+    lat_min    = 8;
+    lat_max    = 60;
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    close_qp(a_idx);
+    close_qp(b_idx);
+    open_qp(a_idx, $urandom() & PSN_MASK, 10);
+    open_qp(b_idx, $urandom() & PSN_MASK, 9);
+    idle(50);
+    seen0  = seen_not_ready;
+    wire0  = q_wire[a_idx];
+    a_acks = 0;
+
+    // Frame at the stream head: one 1,024-byte packet of nine beats, or an ACK
+    if (mode == HOLD_STARTED) begin
+      post(a_idx, 1024, (64'(a_idx + 1) << 36) + 64'h100);
+      start = cycle;
+      while ((q_wire[a_idx] == wire0) && (cycle - start < 5000)) @(posedge clk);
+      tx_pause = 1'b1;
+      idle(4);
+      if (stream_idx != a_idx) begin
+        $error("frame of QP %0d not started and unfinished at the pause", q_qpn[a_idx]);
+        errors++;
+      end
+    end else begin
+      tx_pause = 1'b1;
+      idle(4);
+      if (mode == HOLD_OFFERED) post(a_idx, 1024, (64'(a_idx + 1) << 36) + 64'h100);
+      else if (mode == HOLD_ACK) begin
+        ack(a_idx);
+        a_acks++;
+      end else ack(b_idx);
+      start = cycle;
+      while (!tx_tvalid && (cycle - start < 5000)) @(posedge clk);
+      idle(10);
+      if (!tx_tvalid || (({tx_tdata[8*34+:8], tx_tdata[8*35+:8]} - 16'hC000) !=
+                         q_qpn[(mode == HOLD_OTHER) ? b_idx : a_idx])) begin
+        $error("first beat of QP %0d not offered at the pause",
+               q_qpn[(mode == HOLD_OTHER) ? b_idx : a_idx]);
+        errors++;
+      end
+    end
+
+    // ACK frames of both QPs behind it, in the framer and the ACK queue
+    for (int i = 0; i < 6; i++) begin
+      if (i % 2 == 0) begin
+        ack(a_idx);
+        a_acks++;
+      end else ack(b_idx);
+    end
+    idle(20);
+
+    flush(a_idx);
+    flush_cycle = cycle;
+    start = cycle;
+    while (q_flushing[a_idx] && (cycle - start < HOLD_CYCLES)) @(posedge clk);
+    if (mode == HOLD_OTHER) begin
+      if (q_flushing[a_idx] || (q_done_cycle[a_idx] - flush_cycle > HOLD_DONE_CYCLES)) begin
+        $error("flush_done of QP %0d waited for the pause behind another QP's frame", q_qpn[a_idx]);
+        errors++;
+      end
+    end else if (!q_flushing[a_idx]) begin
+      $error("flush_done of QP %0d during the pause, while its frame holds the stream",
+             q_qpn[a_idx]);
+      errors++;
+    end
+    if (!tx_tvalid && (mode != HOLD_STARTED)) begin
+      $error("stream head left during the pause");
+      errors++;
+    end
+    tx_pause = 1'b0;
+
+    start = cycle;
+    while ((q_flushing[a_idx] || ack_queued(b_idx)) && (cycle - start < 20000)) @(posedge clk);
+    idle(50);
+    held_frames = (mode == HOLD_OTHER) ? 0 : 1;
+    dropped = seen_not_ready - seen0;
+    $display(
+        "flush with %s at the stream head: flush_done %0d cycles after the flush, last beat of QP %0d at %0d",
+        mode.name(), q_done_cycle[a_idx] - flush_cycle, q_qpn[a_idx],
+        q_last_end[a_idx] - flush_cycle);
+    if (q_flushing[a_idx] || ack_queued(b_idx)) begin
+      $error("flush of QP %0d or ACK frames of QP %0d not done after the pause", q_qpn[a_idx],
+             q_qpn[b_idx]);
+      errors++;
+    end
+    if (q_wire[a_idx] - wire0 != held_frames) begin
+      $error("%0d frames of flushed QP %0d left, expected %0d", q_wire[a_idx] - wire0,
+             q_qpn[a_idx], held_frames);
+      errors++;
+    end
+    if ((mode != HOLD_OTHER) && (q_done_cycle[a_idx] <= q_last_end[a_idx])) begin
+      $error("flush_done of QP %0d at cycle %0d, its frame's last beat taken at %0d", q_qpn[a_idx],
+             q_done_cycle[a_idx], q_last_end[a_idx]);
+      errors++;
+    end
+    if (dropped != longint'(a_acks - int'(mode == HOLD_ACK))) begin
+      $error("%0d frames of QP %0d counted as dropped, expected %0d", dropped, q_qpn[a_idx],
+             a_acks - int'(mode == HOLD_ACK));
+      errors++;
+    end
+    close_qp(b_idx);
+  endtask
+
   // Two UPDATEs of one QP taken one or two cycles apart. The second keeps the resends the
   // first left pending at their PSNs only with the first's una, forwarded from T2 or from its
   // write a cycle earlier.
@@ -1747,6 +1887,8 @@ module tb_pktgen;
       q_err_pkts[idx]        = 0;
       q_flush_ticket[idx]    = -1;
       q_wire[idx]            = 0;
+      q_last_end[idx]        = -1;
+      q_done_cycle[idx]      = -1;
     end
     csr           = '0;
     csr.local_mac = 48'h02_11_22_33_44_55;
@@ -1777,6 +1919,10 @@ module tb_pktgen;
     phase_checksum();
     phase_stop(1'b0);
     phase_stop(1'b1);
+    phase_flush_held(HOLD_OFFERED);
+    phase_flush_held(HOLD_STARTED);
+    phase_flush_held(HOLD_ACK);
+    phase_flush_held(HOLD_OTHER);
     phase_una_forward(14, 15, 1);
     phase_una_forward(14, 15, 2);
     phase_retx_latency();

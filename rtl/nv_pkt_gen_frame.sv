@@ -562,10 +562,11 @@ module nv_pkt_gen_frame
       logic [7:0] payload;
       payload = ((b + int'(f3.rot)) < LINE_BYTES) ? previous[8*b+:8] : rotated[8*b+:8];
       keep[b] = (b < int'(f3.keep_bytes));
+      merged[8*b+:8] = keep[b] ? payload : 8'h00;
+    end
+    for (int b = 0; b < ACK_FRAME_BYTES; b++) begin
       if (f3.first && (b < header_bytes)) begin
         merged[8*b+:8] = header[8*b+:8];
-      end else begin
-        merged[8*b+:8] = keep[b] ? payload : 8'h00;
       end
     end
   end
@@ -622,6 +623,8 @@ module nv_pkt_gen_frame
   assert property (@(posedge clk) disable iff (!rst_n) retx_valid |-> (retx_head.chunk.npkts == npkt_t'(1)));
   a_skip_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) data_skip |-> !em_holds_data_free);
+  a_header_bytes :
+  assert property (@(posedge clk) DATA_HDR_END <= ACK_FRAME_BYTES);
   a_beats_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     em_active |-> (em.beats != '0) && (32'(em.beats) <= CHUNK_LINES_MAX));

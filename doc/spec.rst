@@ -525,8 +525,14 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   order their reads were issued, ahead of new data, and new data leaves in
   the order its reads were issued.
 - GI_FLUSH sets tx_limit to tx_next, clears the QP's pending resends and
-  disables it, then ``flush_done`` names the QP once nothing of it is queued
-  for transmit. A frame dropped as below counts as gone.
+  disables it. ``flush_done`` then names the QP once every chunk of the QP
+  has been sent or dropped as below, and no frame of the QP holds the
+  transmit stream. A frame holds the stream from the cycle its first beat is
+  offered until its last beat is taken. Only the frame at the head of the
+  stream is compared with the QP, so a frame of another QP there does not
+  delay the flush. When a frame of the QP holds the stream under a MAC pause
+  (``tx_tready`` low), the flush, and with it the QP's drain, waits for the
+  pause to end.
 - GI_FLUSH also stops the QP's frames when it leaves the table pipeline,
   seven cycles after the generator takes it. From the eighth cycle on, no
   first beat of a frame of the QP is offered on the transmit stream, also
@@ -558,9 +564,10 @@ first. It enqueues QP_CMD flush only when the QP's drain starts, which can be
 after the whole drain of another QP, and the flush then waits in the event
 buffer behind the QP's queued events before the pipeline turns it into
 GI_FLUSH. A ``QP_STAT`` read can therefore show the QP draining while the
-generator still starts its frames. What the generator guarantees is the
-bound above, counted from GI_FLUSH, not from the state change in
-``QP_STAT``.
+generator still starts its frames, and the bound above is counted from
+GI_FLUSH. The host interface writes error, or reset after qp_reset, only
+after ``flush_done``, so once ``QP_STAT`` shows the QP in error, or back in
+reset after its drain, no beat of the QP is put on the transmit stream.
 
 Every generator instruction but GI_ACK carries psn_b = tx_limit, psn_c =
 snd_una copy and mtu_log. PP_EVENTS counts every event, PP_TIMEOUTS every

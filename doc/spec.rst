@@ -526,8 +526,8 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   the order its reads were issued.
 - GI_FLUSH sets tx_limit to tx_next, clears the QP's pending resends and
   disables it. ``flush_done`` then names the QP once every chunk of the QP
-  has been sent or dropped as below, and no frame of the QP holds the
-  transmit stream. A frame holds the stream from the cycle its first beat is
+  has left staging (sent, dropped as below, or given up after a read error)
+  and no frame of the QP holds the transmit stream. A frame holds the stream from the cycle its first beat is
   offered until its last beat is taken. Only the frame at the head of the
   stream is compared with the QP, so a frame of another QP there does not
   delay the flush. When a frame of the QP holds the stream under a MAC pause

@@ -36,8 +36,8 @@ module nv_pkt_gen_frame
     output read_id_t               data_free_id,
     output logic                   retx_free,
     output read_id_t               retx_free_id,
-    output logic                   pkt_start,
-    output logic                   pkt_sent,
+    output logic                   stream_held,
+    output qpn_t                   stream_qpn,
 
     // QP that stops now
     input logic stop_valid,
@@ -101,6 +101,8 @@ module nv_pkt_gen_frame
   logic       frame_drop;  // a taken frame dropped at the output
   nv_pg_pkt_t ack_pkt;
 
+  // The queued request carries its QP.
+  /* verilator lint_off PINCONNECTEMPTY */
   nv_pkt_gen_stopq #(
       .T    (nv_pg_ack_t),
       .DEPTH(ACK_DEPTH)
@@ -114,10 +116,12 @@ module nv_pkt_gen_frame
       .out_valid (ack_valid),
       .out_ready (ack_take || ack_drop),
       .out_data  (ack_head),
+      .out_qpn   (),
       .out_stop  (ack_stop),
       .stop_valid(stop_valid),
       .stop_qpn  (stop_qpn)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign ack_live = ack_valid && !ack_stop;
 
@@ -478,6 +482,7 @@ module nv_pkt_gen_frame
   int                       header_bytes;
   nv_pg_beat_t              out_in;
   logic                     out_push;
+  logic                     pkt_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -557,10 +562,11 @@ module nv_pkt_gen_frame
       logic [7:0] payload;
       payload = ((b + int'(f3.rot)) < LINE_BYTES) ? previous[8*b+:8] : rotated[8*b+:8];
       keep[b] = (b < int'(f3.keep_bytes));
+      merged[8*b+:8] = keep[b] ? payload : 8'h00;
+    end
+    for (int b = 0; b < ACK_FRAME_BYTES; b++) begin
       if (f3.first && (b < header_bytes)) begin
         merged[8*b+:8] = header[8*b+:8];
-      end else begin
-        merged[8*b+:8] = keep[b] ? payload : 8'h00;
       end
     end
   end
@@ -589,7 +595,8 @@ module nv_pkt_gen_frame
       .tx_tdata   (tx_tdata),
       .tx_tkeep   (tx_tkeep),
       .tx_tlast   (tx_tlast),
-      .frame_done (pkt_sent),
+      .stream_held(stream_held),
+      .stream_qpn (stream_qpn),
       .frame_drop (frame_drop),
       .cnt_data   (cnt_data),
       .cnt_retx   (cnt_retx),
@@ -616,6 +623,8 @@ module nv_pkt_gen_frame
   assert property (@(posedge clk) disable iff (!rst_n) retx_valid |-> (retx_head.chunk.npkts == npkt_t'(1)));
   a_skip_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) data_skip |-> !em_holds_data_free);
+  a_header_bytes :
+  assert property (@(posedge clk) DATA_HDR_END <= ACK_FRAME_BYTES);
   a_beats_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     em_active |-> (em.beats != '0) && (32'(em.beats) <= CHUNK_LINES_MAX));

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the logs and run records of gatesyn lint against a list of waived warnings."""
+"""Check the logs, run records and case reports of gatesyn lint against a list of waived warnings."""
 import argparse
 import collections
 import json
@@ -71,6 +71,18 @@ def check_record(run, warnings, problems):
                         % (path, total, by_code, len(warnings), dict(seen)))
 
 
+def check_cases(run, problems):
+    """Every item of the case report is a case or select not shown complete or in range."""
+    path = run + ".cases"
+    try:
+        items = [line for line in open(path).read().splitlines() if line.strip()]
+    except OSError as err:
+        problems.append("%s: %s" % (path, err.strerror))
+        return
+    for item in items:
+        problems.append("%s: case item: %s" % (path, item))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--waivers", required=True)
@@ -85,6 +97,7 @@ def main():
         if warnings is None:
             continue
         check_record(run, warnings, problems)
+        check_cases(run, problems)
         for code, place, text in warnings:
             key = (code, place)
             if key in waivers:

@@ -12,10 +12,11 @@ SIM_FILES_OPT := -f
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
 
 # Elaboration check: refuses latches, combinational loops, undriven and multiply driven nets.
-# $(1) is the top, $(2) its file list and $(3) the path of RUN.log and RUN.run.json, and
+# $(1) is the top, $(2) its file list and $(3) the path of RUN.log, RUN.run.json and
+# RUN.cases (case statements and selects the check could not prove complete or in range), and
 # the RAM macros in $(RAM_MACROS) stay black boxes, as in synthesis. The log is printed too.
-ELAB_RUN = rm -f $(3).log $(3).run.json; \
-  gatesyn --run-record $(3).run.json lint --top $(1) --rules chip --no-latches \
+ELAB_RUN = rm -f $(3).log $(3).run.json $(3).cases; \
+  gatesyn --run-record $(3).run.json lint --top $(1) --rules chip --no-latches --cases $(3).cases \
   $(addprefix --blackbox ,$(RAM_MACROS)) -f $(2) > $(3).log 2>&1; \
   status=$$?; cat $(3).log; exit $$status
 # Every warning of the runs in $(1) must be listed in elab_waivers.txt with its reason

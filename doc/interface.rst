@@ -648,6 +648,17 @@ the oldest uncompleted send entry as well. Then the QP is in error (or in
 reset after qp_reset). No write for the QP reaches host
 memory after its FLUSHED completions.
 
+A draining QP's transmissions stop when its flush reaches the packet
+generator. Its frames that have not started on the transmit stream are then
+dropped and counted in TX_NOT_READY, and they count in neither TX_DATA_PKTS,
+TX_RETX_PKTS nor TX_ACK_PKTS. A frame whose first beat is already offered is
+sent whole, because a stream source must not take back a valid beat. The
+drain waits for the last beat of such a frame, also through a MAC pause, so
+no beat of the QP is sent once ``QP_STAT`` shows it in error, or back in
+reset after the drain. The flush is sent when the QP's drain starts, after
+the drains of QPs ahead of it, and waits behind the QP's queued events, so
+frames of the QP can still start while ``QP_STAT`` shows it draining.
+
 Where requests meet
 -------------------
 

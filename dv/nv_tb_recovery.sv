@@ -764,6 +764,21 @@ package nv_tb_recovery_pkg;
     // thousands of cycles, so payload reads and receive writes are in flight
     // when A's QP runs out of retries. B posts far more than it can send
     // before then, so B fails too once A stops answering.
+    //
+    // The drain overlaps a payload read by construction. TIMER_DIV 16 and
+    // TIMEOUT_BASE 32 ticks give periods of 1,024, 2,048 and 4,096 cycles
+    // after the first counted timeout, and the fourth counted timeout passes
+    // RETRY_LIMIT 3, so the limit falls about 7,200 cycles after the first.
+    // Every granted PSN has been issued by the first timeout, so from then on
+    // only a returned new-data chunk waiting for the framer holds a timeout
+    // back, which costs two periods at most. The reads issued before the
+    // first timeout have returned and been framed within 4,000 cycles of it,
+    // so the limit falls at most 4,000 + 2 x 4,096 + 7,168 = 19,360 cycles
+    // after the first timeout. A's reads take 24,000 cycles from the first
+    // timeout on, so the resends of the later timeouts are still being read
+    // when the drain begins. B's messages of 64 packets keep A's 16 cached
+    // receive entries ahead of the slow work-entry fetches for over 30,000
+    // cycles.
     task test_retry_in_flight();
       nv_tb_cut_filter filter = new;
       nv_tb_read_log reads = new;
@@ -781,6 +796,13 @@ package nv_tb_recovery_pkg;
       int unsigned placed_late;
       longint unsigned sample_cycle[$];
       int unsigned sample_accepted[$];
+      int unsigned timeouts;
+      int slow_latency = 24000;
+      longint unsigned slow_from;
+      longint unsigned read_issued;
+      longint unsigned read_before_drain;
+      int read_latency;
+      int b_pending;
       check_packet_count = 0;
       host_cq_setup(0, 0, 9);
       host_cq_setup(1, 0, 9);
@@ -797,26 +819,41 @@ package nv_tb_recovery_pkg;
       set_filter(filter);
       port_observer = reads;
 
-      for (int m = 0; m < 96; m++) begin
-        recv(0, 50, 65536);
+      for (int m = 0; m < 48; m++) begin
+        recv(0, 50, 262144);
         if (m < 16) recv(1, 51, 65536);
       end
       settle();
-      for (int m = 0; m < 96; m++) begin
+      for (int m = 0; m < 48; m++) begin
         if (m < 16) send(0, 50, 65536);
-        send(1, 51, 65536);
+        send(1, 51, 262144);
       end
 
-      // Drain start, then the RETRY_EXCEEDED completion. Packets placed less
-      // than the write latency before the drain have their writes in flight.
+      // Slow reads from the first timeout, drain start, then the
+      // RETRY_EXCEEDED completion. A read issued before a poll that still
+      // finds the QP ready was issued before the drain began. Packets placed
+      // less than the write latency before the drain have their writes in
+      // flight.
       do begin
         repeat (16) @(tick);
+        read_issued = reads.last_payload_read;
+        if (slow_from == 0) begin
+          read_counter(0, "PP_TIMEOUTS", timeouts);
+          if (timeouts != 0) begin
+            slow_from = cycle;
+            store_a.rd_lat_min = slow_latency;
+            store_a.rd_lat_max = slow_latency;
+          end
+        end
         hosts[0].qp_state(50, state, status);
         read_counter(0, "PL_ACCEPTED", accepted);
         sample_cycle.push_back(cycle);
         sample_accepted.push_back(accepted);
+        if (state == QP_STATE_READY) read_before_drain = read_issued;
       end while (state == QP_STATE_READY);
       drain_cycle = cycle;
+      b_pending = qb.sq_pending.size();
+      read_latency = slow_from != 0 && read_before_drain > slow_from ? slow_latency : filter.read_latency;
       foreach (sample_cycle[i])
         if (sample_cycle[i] + filter.write_latency < drain_cycle) accepted_early = sample_accepted[i];
       placed_late = accepted - accepted_early;
@@ -828,19 +865,19 @@ package nv_tb_recovery_pkg;
       fatal_cycle = cycle;
       last_frame_at_fatal = filter.last_frame_a;
       reads.after_cycle = fatal_cycle;
-      if (qb.sq_pending.size() == 0) begin
-        tb_error("retry_in_flight: B had sent every message before A failed, the case was not reached");
+      if (b_pending == 0) begin
+        tb_error("retry_in_flight: B had sent every message before A's drain began, the case was not reached");
         host_qp_reset(1, 51);
       end
-      $display("[%0t] retry_in_flight: cut at cycle %0d, drain seen at %0d, RETRY_EXCEEDED polled at %0d; last payload read at %0d, %0d packets placed in the last %0d cycles before the drain",
-               $time, filter.cut_cycle, drain_cycle, fatal_cycle, reads.last_payload_read, placed_late,
-               filter.write_latency);
+      $display("[%0t] retry_in_flight: cut at cycle %0d, first timeout seen at %0d, drain seen at %0d, RETRY_EXCEEDED polled at %0d; last payload read before the drain at %0d, taking %0d cycles; %0d packets placed in the last %0d cycles before the drain",
+               $time, filter.cut_cycle, slow_from, drain_cycle, fatal_cycle, read_before_drain, read_latency,
+               placed_late, filter.write_latency);
 
       wait_idle("retry_in_flight");
       wait_qp_state(0, 50, QP_STATE_ERROR);
       wait_qp_state(1, 51, QP_STATE_ERROR);
       expect_qp_state(0, 50, QP_STATE_ERROR, ST_RETRY_EXCEEDED);
-      repeat (2 * filter.read_latency) @(tick);
+      repeat (2 * slow_latency) @(tick);
       port_observer = null;
       read_counter(0, "PL_ACCEPTED", accepted);
 
@@ -852,7 +889,9 @@ package nv_tb_recovery_pkg;
                            qa.status_count[ST_RETRY_EXCEEDED]));
       if (qa.status_count[ST_FLUSHED] == 0)
         tb_error("retry_in_flight: A flushed no entry, nothing was left behind the failed send");
-      if (reads.last_payload_read + filter.read_latency < drain_cycle)
+      if (slow_from == 0)
+        tb_error("retry_in_flight: A counted no timeout before the drain");
+      if (read_before_drain == 0 || read_before_drain + read_latency < drain_cycle)
         tb_error("retry_in_flight: no payload read was in flight when the drain began");
       if (placed_late == 0)
         tb_error("retry_in_flight: no packet was placed at A within the write latency before the drain");

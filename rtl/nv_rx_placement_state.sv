@@ -228,7 +228,8 @@ module nv_rx_placement_state
   // STAGE REGISTERS
   // An operation takes the resolved rcv_nxt and count of each older
   // operation of its QP passing S8, so it ends with those of the one just
-  // before it.
+  // before it. An open or sweep starts from its own base instead, and must
+  // keep it, or its marker span would be the older count negated.
   stage_t                   s2_next;
   stage_t                   s3_next;
   stage_t                   s4_next;
@@ -240,7 +241,8 @@ module nv_rx_placement_state
   always_comb begin
     for (int i = 2; i <= 7; i++) begin
       captured[i] = st[i];
-      if (st_valid[8] && (st[8].op.qpn == st[i].op.qpn)) begin
+      if (st_valid[8] && (st[8].op.qpn == st[i].op.qpn) && (st[i].op.kind != PL_OP_OPEN)
+          && (st[i].op.kind != PL_OP_CLEAR)) begin
         captured[i].pred_rcv_nxt = win_rcv_nxt;
         captured[i].pred_cpl     = win_cpl_msn;
       end

@@ -212,6 +212,7 @@ module tb_rx_placement;
   int q_data_out[NQ];  // cycle of the last RX_DATA taken on the event port
   int q_cpl_since[NQ];  // cycle of the oldest completion not yet sent as RX_COMPLETE, -1 for none
   int q_hot_next[NQ];  // hot phase: cycle of the next message, -1 while one is on its way
+  bit q_late_sent[NQ];  // a late packet of the closed session goes ahead of the open
   msg_t q_msgs[NQ][$];
   hist_t q_hist[NQ][$];
   bit slot_valid[NQ][16];
@@ -234,6 +235,7 @@ module tb_rx_placement;
     int             conf_hi;
     int             seq;
     int             session;
+    bit             err;      // a write of the session had failed when the packet was taken
   } exp_data_t;
 
   typedef struct {
@@ -541,6 +543,7 @@ module tb_rx_placement;
     e.conf_hi = q_cpl_msn[q];
     e.seq     = seq;
     e.session = q_session[q];
+    e.err     = q_error_seen(q);
     exp_data.push_back(e);
     q_hist[q].push_back('{seq: seq, rcv_nxt: q_rcv_nxt[q], sack: e.sack});
   endfunction
@@ -714,7 +717,9 @@ module tb_rx_placement;
              ));
       if (e.session != q_last_conf_session[q]) q_last_conf[q] = 0;
       // A failed write holds the count: below the window then, never past the failed message
-      if ((int'(d.conf_msn) < e.conf_lo && !q_error_seen(q)) || int'(d.conf_msn) > e.conf_hi
+      // A packet of a closed session may be checked after the reopen.
+      if (e.session == q_session[q]) e.err = q_error_seen(q);
+      if ((int'(d.conf_msn) < e.conf_lo && !e.err) || int'(d.conf_msn) > e.conf_hi
           || int'(d.conf_msn) < q_last_conf[q] || (q_ack_cap[q] >= 0 && int'(d.conf_msn) > q_ack_cap[q]))
         fail($sformatf(
              "RX_DATA %0d: confirmed count %0d outside [%0d, %0d] or below %0d",
@@ -930,9 +935,17 @@ module tb_rx_placement;
         init_now   = 1;
       end else if (q_state[q] == QS_FENCED && q_queued[q] == 0 && q_last_cpl_ev[q] == acked_count(q)
                    && !fence_wait) begin
-        open_reqs.push_back('{q: q, mtu_log: chance(40) ? 8 : rnd(9, 12), kind: PLAN_MIXED,
-                            messages: rnd(15, 40)});
-        q_state[q] = QS_IDLE;
+        // Half the reopens follow a late packet of the old session within a
+        // few cycles, so the open enters the pipeline behind a packet of its QP.
+        if (!q_late_sent[q] && chance(50)) begin
+          make_frame(q, psn_sub(q_rcv_nxt[q], 1));
+          q_late_sent[q] = 1;
+        end else begin
+          open_reqs.push_back('{q: q, mtu_log: chance(40) ? 8 : rnd(9, 12), kind: PLAN_MIXED,
+                              messages: rnd(15, 40)});
+          q_state[q]     = QS_IDLE;
+          q_late_sent[q] = 0;
+        end
       end
     end
     // The host interface writes one of them a cycle.
@@ -1138,6 +1151,7 @@ module tb_rx_placement;
   int cov_wrap = 0;
   int cov_replay_behind = 0;
   int cov_init_over_head = 0;
+  int cov_open_behind = 0;
 
   always @(posedge clk) begin
     if (rst_n && !line_mode) begin
@@ -1157,6 +1171,12 @@ module tb_rx_placement;
       if (pkt_valid && pkt_ready && pkt.psn == '0) cov_wrap++;
       if (dut.u_front.held_valid) cov_replay_behind++;
       if (dut.u_track.init_valid && dut.u_track.head_ready) cov_init_over_head++;
+      // An open in S2 to S7 while an operation of its QP with a nonzero count leaves S8
+      for (int i = 2; i <= 7; i++) begin
+        if (dut.u_state.st_valid[8] && dut.u_state.win_cpl_msn != '0 && dut.u_state.st_valid[i]
+            && dut.u_state.st[i].op.kind == 3'd1 && dut.u_state.st[i].op.qpn == dut.u_state.st[8].op.qpn)
+          cov_open_behind++;
+      end
     end
   end
 
@@ -1403,6 +1423,7 @@ module tb_rx_placement;
       q_data_out[q]          = 0;
       q_cpl_since[q]         = -1;
       q_hot_next[q]          = 0;
+      q_late_sent[q]         = 0;
     end
     $display("tb_rx_placement: running");
     if ($test$plusargs("LINE_ONLY")) run_random = 0;
@@ -1478,12 +1499,13 @@ module tb_rx_placement;
                cov_wrap);
       $display("tb_rx_placement: replays with an operation behind %0d, opens over a ready completion %0d",
                cov_replay_behind, cov_init_over_head);
+      $display("tb_rx_placement: opens behind a counted operation of their QP %0d", cov_open_behind);
       if (count_outcome[0] == 0 || count_outcome[1] == 0 || count_outcome[2] == 0 || count_outcome[3] == 0
           || count_outcome[4] == 0)
         fail("an outcome never occurred");
       if (cov_replay == 0 || cov_multi_marker == 0 || cov_split == 0 || cov_pad == 0 || cov_flush == 0
           || cov_same_qp == 0 || cov_pending == 0 || cov_merge == 0 || cov_slverr == 0 || cov_reopen == 0 || cov_wrap == 0
-          || cov_replay_behind == 0 || cov_init_over_head == 0)
+          || cov_replay_behind == 0 || cov_init_over_head == 0 || cov_open_behind == 0)
         fail("a case listed in the coverage line never occurred");
     end
     if (errors == 0) $display("PASS");

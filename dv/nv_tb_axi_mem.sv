@@ -65,6 +65,9 @@ module nv_tb_axi_mem
   } wburst_t;
 
   nv_tb_store store = get_store(ENGINE);
+  bit hold_errors;
+
+  initial void'($value$plusargs("AXI_WR_ERR_HOLD=%d", hold_errors));
 
   // Fixed latency in cycles, overriding the random range
   initial begin
@@ -215,6 +218,16 @@ module nv_tb_axi_mem
     end
   endtask
 
+  // With AXI_WR_ERR_HOLD a failed write is not answered until every write
+  // error range of the store has failed a write, so that failed writes to
+  // several ranges are out together. Later writes of its ID wait behind it.
+  function automatic bit response_held(burst_t b);
+    if (!hold_errors || !b.error) return 0;
+    foreach (store.err_ranges[i])
+      if (store.err_ranges[i].write && store.err_ranges[i].hits == 0) return 1;
+    return 0;
+  endfunction
+
   // Pick one ready head among the IDs, the oldest when in order
   function automatic int pick_read();
     int ids[$];
@@ -234,7 +247,8 @@ module nv_tb_axi_mem
     int ids[$];
     int best = -1;
     foreach (b_q[id])
-      if (b_q[id].size() != 0 && b_q[id][0].burst.ready_cycle <= cycle) ids.push_back(id);
+      if (b_q[id].size() != 0 && b_q[id][0].burst.ready_cycle <= cycle && !response_held(b_q[id][0].burst))
+        ids.push_back(id);
     if (ids.size() == 0) return -1;
     if (store.out_of_order) return ids[$urandom % ids.size()];
     foreach (ids[i])

@@ -987,8 +987,13 @@ package nv_tb_completions_pkg;
 
     // REWRITE FAILS TWICE
     // Lines 2 and 3 of A's ring answer SLVERR to every completion write, so
-    // the first write to each fails and its rewrite fails too. Writes take 40
-    // cycles, so the second line fails while the first rewrite is still out.
+    // the first write to each fails and its rewrite fails too. The memory
+    // holds the failed response of line 2 until line 3's write has been
+    // accepted (AXI_WR_ERR_HOLD), and completion writes on one ID are
+    // answered in order, so line 3's failed write is answered before line
+    // 2's rewrite and its rewrite is still to come when that one fails.
+    // Latency alone cannot keep the two writes together, because line 2 goes
+    // out long before line 3 fills when the completions trickle in.
     // The ring must stop at the first failed rewrite: CQ_STAT shows the
     // error, CQ_ERR_INDEX that slot's index, no completion write is issued
     // after that response, software polls every slot below it, and

@@ -60,6 +60,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+AXI_OOO=`, `+AXI_INTERLEAVE=` | 1, 0 | out-of-order returns across IDs, beat interleaving |
 | `+AXI_RD_LAT=`, `+AXI_WR_LAT=` | off | fixed memory latency in cycles, in place of the ranges above |
 | `+AXI0_ERR_LO=`, `+AXI0_ERR_HI=` (hex), `+AXI0_ERR_RD_NTH=`, `+AXI0_ERR_WR_NTH=` | off | SLVERR injection on engine A (`AXI1_` for B) |
+| `+AXI_WR_ERR_HOLD=` | 0 | with 1, a failed write is not answered until every write error range of its memory has failed a write, which keeps the two failed lines of `cq_rewrite_fail_twice` out together |
 | `+HOST_LATENCY=` | 320 | fixed memory latency of `line_rate_*` and `retx_latency_*` in cycles (1,600 in `retx_latency_5us`) |
 | `+SMALL_INTERVAL=`, `+RETX_MTU_LOG=` | 4, 12 | cycles between B's short messages in `data_under_acks`, MTU of `retx_latency_*` |
 | `+RX_QPS=`, `+RX_MESSAGES=`, `+RX_INTERVAL=`, `+RX_SETTLE=`, `+RX_BACK_TO_BACK=` | by test | receiving QPs and messages of `rx_rate_*`, cycles between frames of `rx_rate_min` (wire rate of 60-byte frames, 1.0752), extra cycles before the frames, frames of the MTU tests back to back on the stream rather than the wire |

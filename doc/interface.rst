@@ -198,9 +198,10 @@ is full (producer − consumer = 2^*n*) a new completion is dropped, the CQ's
 overrun flag is set and ``HI_CQ_OVERRUN`` counts it.
 
 A completion write that gets an error response is written again to the same
-slot. When the rewrite fails too, the ring enters error: ``CQ_STAT`` bit 1 is
-set and ``CQ_ERR_INDEX`` holds the index of that slot. A later failure leaves
-the index as it is. From then on the engine starts no write to the ring,
+slot. While a rewrite is unanswered, the ring's later writes wait for its
+response. When the rewrite fails too, the ring enters error: ``CQ_STAT`` bit 1
+is set and ``CQ_ERR_INDEX`` holds the index of that slot. A later failure
+leaves the index as it is. From then on the engine starts no write to the ring,
 neither for new completions nor for rewrites still pending, and the producer
 index in ``CQ_STAT`` stops. Every completion not written for this reason
 counts once in ``HI_CQ_ERROR``. A completion whose write had started does not

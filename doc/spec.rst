@@ -707,7 +707,13 @@ an earlier cause, so the ring error changes no QP state. The failure counts
 in ``HI_AXI_ERROR``. The completion writer keeps the writes that hold a
 rewrite in issue order until their response, at most four (a fifth waits),
 so a failed one sets the ring's error flag and its slot's ring index in the
-cycle the response arrives, well ahead of the done stage. The flags are
+cycle the response arrives, well ahead of the done stage. A beat of a ring
+with an unanswered rewrite waits for that response, because the error flag
+lies several registers from the AXI port and a beat offered earlier would
+still reach the port after the failure. A ring therefore has at most one such
+write, and a failed one finds every earlier write of its ring past the port
+and no later one offered. The wait holds the beats behind it as well, for at
+most one write latency, and only while a rewrite is in flight. The flags are
 flops, looked up both where jobs are taken and where beats are offered:
 
 * A job of a ring in error is dropped when it is taken, with no slot, and

@@ -154,18 +154,22 @@ module nv_host_cmpl_write
   logic out_done;
   lane_t kill_lane;
   logic rw_out_ready;
+  logic out_ring_busy;  // a rewrite of the beat's ring is unanswered
   logic wr_last[TRK_DEPTH];  // by job: last entry of its write
   logic rd_err[TRK_DEPTH];  // by job: the entry carries DMA_ERROR
   logic killed[TRK_DEPTH];  // by job: not written, its ring in error
 
   // A beat of a ring in error is not offered, and its entries are dropped one a cycle. A beat
-  // with a rewrite waits for room to keep the rewrite until its response.
+  // with a rewrite waits for room to keep the rewrite until its response. A beat of a ring
+  // whose rewrite is unanswered waits for that response. The error flag and the port lie
+  // several registers apart, so a write issued before the flag is set would still reach the
+  // port after a failed rewrite.
   assign out_merge = out_open && build_valid && (build_line == out_line) && !out_full &&
                      (build_lane == out_lane + 1'b1) && (build_cqn == out_cqn);
   assign out_full = (32'(out_lane) == CQE_LANES - 1);
   assign out_offer = out_open && !out_merge &&
                      (build_valid || out_full || (32'(out_wait) == GATHER_WAIT)) &&
-                     (out_err || !out_rewrite || rw_out_ready);
+                     (out_err || (!out_ring_busy && (!out_rewrite || rw_out_ready)));
   assign out_send = out_offer && !out_err;
   assign out_kill = out_offer && out_err;
   assign out_done = out_valid && !out_open &&
@@ -311,29 +315,55 @@ module nv_host_cmpl_write
 
   // RING ERROR
   // Writes that hold a rewrite are kept in issue order until their response. A failed one puts
-  // its ring in error at once, ahead of the done stage, which can lag the responses.
-  logic    rw_out_valid;
-  rw_out_t rw_out_head;
-  logic    rw_out_match;
-  // The queue is paced by its in_ready, so its level is not read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(RW_OUT_DEPTH+1)-1:0] rw_out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // its ring in error at once, ahead of the done stage, which can lag the responses. A ring has
+  // at most one of them, because its later writes wait for the response.
+  localparam int unsigned RW_OUT_AW = $clog2(RW_OUT_DEPTH);
 
-  nv_fifo #(
-      .T    (rw_out_t),
-      .DEPTH(RW_OUT_DEPTH)
-  ) u_rw_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_send && out_rewrite),
-      .in_ready (rw_out_ready),
-      .in_data  ('{write: wr_issued, cqn: out_cqn, ring_idx: out_ring_idx}),
-      .out_valid(rw_out_valid),
-      .out_ready(rw_out_match),
-      .out_data (rw_out_head),
-      .count    (rw_out_count)
-  );
+  rw_out_t                    rw_out_q     [RW_OUT_DEPTH];
+  logic    [RW_OUT_DEPTH-1:0] rw_out_live;
+  logic    [   RW_OUT_AW-1:0] rw_out_put;
+  logic    [   RW_OUT_AW-1:0] rw_out_take;
+  logic                       rw_out_push;
+  logic                       rw_out_valid;
+  rw_out_t                    rw_out_head;
+  logic                       rw_out_match;
+
+  assign rw_out_ready = !rw_out_live[rw_out_put];
+  assign rw_out_valid = rw_out_live[rw_out_take];
+  assign rw_out_head  = rw_out_q[rw_out_take];
+  assign rw_out_push  = out_send && out_rewrite;
+
+  always_comb begin
+    out_ring_busy = 1'b0;
+    for (int entry = 0; entry < RW_OUT_DEPTH; entry++) begin
+      if (rw_out_live[entry] && (rw_out_q[entry].cqn == out_cqn)) begin
+        out_ring_busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rw_out_live <= '0;
+      rw_out_put  <= '0;
+      rw_out_take <= '0;
+    end else begin
+      if (rw_out_push) begin
+        rw_out_live[rw_out_put] <= 1'b1;
+        rw_out_put              <= rw_out_put + 1'b1;
+      end
+      if (rw_out_match) begin
+        rw_out_live[rw_out_take] <= 1'b0;
+        rw_out_take              <= rw_out_take + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rw_out_push) begin
+      rw_out_q[rw_out_put] <= '{write: wr_issued, cqn: out_cqn, ring_idx: out_ring_idx};
+    end
+  end
 
   assign rw_out_match  = cpl_b_valid && rw_out_valid && (rw_out_head.write == wr_acked);
   assign set_err_valid = rw_out_match && (cpl_b.resp != AXI_OKAY);
@@ -481,6 +511,10 @@ module nv_host_cmpl_write
   a_rewrite_outstanding :
   assert property (rw_out_valid |->
     trk_ptr_t'(rw_out_head.write - wr_acked) < trk_ptr_t'(wr_issued - wr_acked));
+  a_rewrite_per_ring :
+  assert property (rw_out_push |-> !out_ring_busy);
+  a_error_after_writes :
+  assert property (set_err_valid |-> !(aw_out_valid && (out_cqn == set_err_cqn)));
   a_answer_awaited :
   assert property (rw_wait != '0 |-> rw_valid && !rw_taken);
 `endif

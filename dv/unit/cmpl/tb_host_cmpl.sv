@@ -215,6 +215,7 @@ module tb_host_cmpl;
   int                 fail_slot_left[logic [63:0]];  // forced failures of writes to a slot
   int                 slow_slot[logic [63:0]];  // extra response latency of a rewrite of a slot
   longint             rewrite_start[logic [63:0]];  // edge a rewrite of the slot was first valid
+  longint             fail_resp[logic [63:0]];  // edge that took the slot's last failed first write
   longint             last_write_start[TB_CQS];
 
   // Expected entry, byte i in bits 8i+7:8i
@@ -735,6 +736,11 @@ module tb_host_cmpl;
         // A failed write that holds a rewrite puts the ring of its first rewrite in error at
         // the edge that takes this response
         for (int i = 0; i < b_q[0].n; i++) begin
+          if (rec_werr[b_jobs[i]] && !rec_rewrite[b_jobs[i]]) begin
+            fail_resp[rec_slot[b_jobs[i]]] = cycle + 1;
+          end
+        end
+        for (int i = 0; i < b_q[0].n; i++) begin
           automatic int m = b_jobs[i];
           automatic int c = cq_index(rec_job[m].cqn);
           if (rec_werr[m] && rec_rewrite[m]) begin
@@ -836,11 +842,12 @@ module tb_host_cmpl;
   endtask
 
   // RING ERROR CASE
-  // Two entries of one ring fail their write and their rewrite. The second rewrite starts before
-  // the first one's response, which puts the ring in error, and three jobs follow. By the ring
-  // error rule: the index is the first failed slot (4), it stays there when the second rewrite
-  // fails, the three later entries are counted and not written, the second rewrite is not
-  // counted, the producer index stays at 6, and CQ_CMD clears the flag and the index.
+  // Two entries of one ring fail their write. The second one's rewrite is due well before the
+  // first rewrite's late response, which fails and puts the ring in error, and three jobs follow.
+  // The second rewrite must wait for that response and is then dropped unwritten. By the ring
+  // error rule: the index is the first failed slot (4), the three later entries are counted and
+  // not written, the second rewrite is not counted, the producer index stays at 6, and CQ_CMD
+  // clears the flag and the index.
   task automatic make_jobs(input int count);
     job_limit  = jobs_made + count;
     gen_enable = 1'b1;
@@ -890,15 +897,18 @@ module tb_host_cmpl;
     end
     if (!m_err[C]) fail("ring error case: the first rewrite did not fail");
     wait_cycles(4);
-    if (!rewrite_start.exists(slot_b) || rewrite_start[slot_b] > m_err_cycle[C]) begin
-      fail("ring error case: the second rewrite did not start before the first one's response");
+    if (!fail_resp.exists(slot_b) || fail_resp[slot_b] + 20 > m_err_cycle[C]) begin
+      fail("ring error case: the second write did not fail well ahead of the first rewrite");
     end
 
     // Three jobs after the error
     make_jobs(3);
     quiesce();
-    if (fail_slot_left[slot_a] != 0 || fail_slot_left[slot_b] != 0) begin
-      fail("ring error case: a forced write failure was not used");
+    if (fail_slot_left[slot_a] != 0 || fail_slot_left[slot_b] != 1) begin
+      fail("ring error case: forced write failures used other than twice and once");
+    end
+    if (rewrite_start.exists(slot_b)) begin
+      fail("ring error case: the second rewrite was written while the first was unanswered");
     end
     if (seen_cq_errors - start_errors != 3) begin
       fail($sformatf("ring error case: %0d entries counted, expected 3",

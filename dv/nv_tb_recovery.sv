@@ -72,8 +72,6 @@ package nv_tb_recovery_pkg;
     int lossy_qpn = -1;
     int sends[int];
     longint unsigned resend_cycle;
-    int data_to_a_qpn = -1;
-    longint unsigned data_to_a_cycle;
 
     virtual function int judge(int src, const ref byte unsigned bytes[$], input bit is_data, input bit is_ack,
                                input int dest_qpn, input int psn);
@@ -81,7 +79,6 @@ package nv_tb_recovery_pkg;
         ack = bytes;
         captured = 1;
       end
-      if (src == 1 && is_data && dest_qpn == data_to_a_qpn && data_to_a_cycle == 0) data_to_a_cycle = cycle;
       if (src == 0 && is_data && dest_qpn == lossy_qpn) begin
         sends[psn] = sends.exists(psn) ? sends[psn] + 1 : 1;
         if (sends[psn] == 1) return LINK_DROP;
@@ -704,15 +701,30 @@ package nv_tb_recovery_pkg;
 
     // SKIPPED RX_COMPLETE
     // Counterexample of the protocol model: the RX_COMPLETE that carries the
-    // last confirmed count is skipped for want of an entry. Engine A's writes
-    // are held back so that the completion point falls inside the replay.
+    // last confirmed count is skipped for want of an entry. B sends one
+    // message on each of 16 pairs, and every write of A's placement is
+    // answered at one release cycle, so the 16 completions come out together
+    // while the replay holds the buffer at its reserve.
+    //
+    // At the reserve the only room is an entry just freed by the pipeline,
+    // which a replayed ACK takes a cycle or two later, and a lone completion
+    // can fall into that gap. The pipeline frees about one entry every seven
+    // cycles, while the 16 completions leave placement within a few dozen
+    // cycles of the release, so at most a few of them find room and the rest
+    // are skipped. The replay must reach the reserve before the release.
     task test_skipped_complete();
       nv_tb_flood_filter filter = new;
       bit full;
+      int pairs = 16;
+      int unsigned accepted_before;
+      int unsigned accepted;
       int unsigned skipped;
       int unsigned timeouts_at_skip;
       int unsigned timeouts;
       int write_latency = 40000;
+      longint unsigned release_cycle;
+      longint unsigned full_cycle;
+      bit hold_writes;
       nv_tb_store store = get_store(0);
       int old_min = store.wr_lat_min;
       int old_max = store.wr_lat_max;
@@ -720,25 +732,44 @@ package nv_tb_recovery_pkg;
       host_cq_setup(0, 0, 8);
       host_cq_setup(1, 0, 8);
       open_pair(60, 61, 12, 24'h011000, 24'h012000);
-      open_pair(62, 63, 10, 24'h013000, 24'h014000);
+      for (int i = 0; i < pairs; i++) open_pair(62 + 2 * i, 63 + 2 * i, 10, 24'h013000 + 24'(i << 8), 24'h014000);
       filter.ack_qpn = 60;
-      filter.data_to_a_qpn = 62;
       set_filter(filter);
       recv(1, 61, 4096);
-      recv(0, 62, 1000);
+      for (int i = 0; i < pairs; i++) recv(0, 62 + 2 * i, 1000);
       settle();
       send(0, 60, 4096);
       wait_qp_idle(0, 60);
       wait_qp_idle(1, 61);
 
-      store.wr_lat_min = write_latency;
-      store.wr_lat_max = write_latency;
-      send(1, 63, 1000);
-      while (filter.data_to_a_cycle == 0) @(tick);
+      // Writes answered at one cycle
+      read_counter(0, "PL_ACCEPTED", accepted_before);
+      release_cycle = cycle + write_latency;
+      hold_writes = 1;
+      fork
+        while (hold_writes) begin
+          store.wr_lat_min = int'(release_cycle - cycle);
+          store.wr_lat_max = store.wr_lat_min;
+          @(tick);
+        end
+      join_none
+      for (int i = 0; i < pairs; i++) send(1, 63 + 2 * i, 1000);
+      do begin
+        repeat (50) @(tick);
+        read_counter(0, "PL_ACCEPTED", accepted);
+      end while (accepted < accepted_before + pairs && cycle < release_cycle - 30000);
       repeat (200) @(tick);
+      hold_writes = 0;
+      @(tick);
       store.wr_lat_min = old_min;
       store.wr_lat_max = old_max;
-      start_flood(filter, write_latency, full);
+      if (accepted < accepted_before + pairs)
+        tb_error($sformatf("skipped_complete: %0d of %0d messages placed before the writes were released",
+                           accepted - accepted_before, pairs));
+
+      // Replay across the release
+      start_flood(filter, int'(release_cycle - cycle) - 1000, full);
+      full_cycle = cycle;
       for (int waited = 0; full && waited < 2 * write_latency; waited += 200) begin
         read_counter(0, "PL_COMPLETE_SKIPPED", skipped);
         if (skipped != 0) break;
@@ -750,8 +781,9 @@ package nv_tb_recovery_pkg;
       wait_idle("skipped_complete");
       wait_events_drained(0, 300000);
       read_counter(1, "PP_TIMEOUTS", timeouts);
-      $display("figure: skipped_complete %0d ACKs replayed, PL_COMPLETE_SKIPPED %0d, sender timeouts %0d at the skip and %0d at the end",
-               flood_frames, skipped, timeouts_at_skip, timeouts);
+      $display("figure: skipped_complete %0d ACKs replayed, buffer at its reserve %0d cycles before the release, PL_COMPLETE_SKIPPED %0d of %0d, sender timeouts %0d at the skip and %0d at the end",
+               flood_frames, full ? longint'(release_cycle) - longint'(full_cycle) : -1, skipped, pairs,
+               timeouts_at_skip, timeouts);
       if (skipped == 0) tb_error("skipped_complete: no RX_COMPLETE was skipped, the case was not reached");
       else if (timeouts == timeouts_at_skip)
         tb_error("skipped_complete: the sender completed without a timeout after the skip, no probe was needed");

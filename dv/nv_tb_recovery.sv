@@ -235,6 +235,7 @@ package nv_tb_recovery_pkg;
   class nv_tb_recovery extends nv_tb_errors;
     bit check_event_balance;
     bit flood_on;
+    bit writes_released;    // ends the fixed write release of skipped_complete
     longint unsigned flood_frames;
 
     function new();
@@ -724,7 +725,6 @@ package nv_tb_recovery_pkg;
       int write_latency = 40000;
       longint unsigned release_cycle;
       longint unsigned full_cycle;
-      bit hold_writes;
       nv_tb_store store = get_store(0);
       int old_min = store.wr_lat_min;
       int old_max = store.wr_lat_max;
@@ -745,9 +745,11 @@ package nv_tb_recovery_pkg;
       // Writes answered at one cycle
       read_counter(0, "PL_ACCEPTED", accepted_before);
       release_cycle = cycle + write_latency;
-      hold_writes = 1;
+      // A forked loop sees a task variable as it was at the fork, so the
+      // flag that stops it is a class member
+      writes_released = 0;
       fork
-        while (hold_writes) begin
+        while (!writes_released && cycle < release_cycle) begin
           store.wr_lat_min = int'(release_cycle - cycle);
           store.wr_lat_max = store.wr_lat_min;
           @(tick);
@@ -759,7 +761,7 @@ package nv_tb_recovery_pkg;
         read_counter(0, "PL_ACCEPTED", accepted);
       end while (accepted < accepted_before + pairs && cycle < release_cycle - 30000);
       repeat (200) @(tick);
-      hold_writes = 0;
+      writes_released = 1;
       @(tick);
       store.wr_lat_min = old_min;
       store.wr_lat_max = old_max;

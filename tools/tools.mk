@@ -52,9 +52,9 @@ EQUIV_UNIT_SYNTH_RUN = $(MAKE) --no-print-directory -f tools/eqcheck.mk SYNTH_CO
 SIM_GATE_OPT := -nospecify
 
 # Clock tree skew limit of the router (-max_skew, 50 ps) for the units with the deepest trees.
-# Without it the tree's skew on receive placement stayed near a tenth of the period (about
-# 310 ps), which the hold repair then paid for. The flow's own options are kept.
-PNR_SKEW_UNITS := rx_placement host_if
+# Without it the tree's skew on receive placement and the generator stayed near a tenth of the
+# period (about 310 ps), which the hold repair then paid for. The flow's own options are kept.
+PNR_SKEW_UNITS := rx_placement host_if pkt_gen
 PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 50
 
 # Layout of one unit's 256-QP netlist by the OpenROAD flow with the router in place of openroad.

@@ -27,13 +27,13 @@ export TNS_END_PERCENT = 100
 export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
 
 # PORT CLOCK LATENCY (ps)
-# The trees of the host interface and receive placement, balanced to 50 ps, reach their registers
-# about 440 to 550 ps after the source at WC and 260 to 350 ps at BC, so no one latency lies
-# within both corners. Their ports take 260 ps, just before the earliest BC register: routing
+# The trees of the host interface, receive placement and the generator, balanced to 50 ps, reach
+# their registers about 420 to 550 ps after the source at WC and 250 to 350 ps at BC, so no one
+# latency lies within both corners. Their ports take 260 ps, near the earliest BC register: routing
 # brings the BC tree some 30 ps earlier than clock tree synthesis estimates, and an output of
 # such a register has little logic before its port. The inputs are padded at WC instead, where
 # a hold buffer adds two to three times the delay that it adds at BC.
-PORT_LATENCY_UNITS = host_if:260 rx_placement:260
+PORT_LATENCY_UNITS = host_if:260 rx_placement:260 pkt_gen:260
 export PORT_CLOCK_LATENCY = $(or $(patsubst $(UNIT):%,%,$(filter $(UNIT):%,$(PORT_LATENCY_UNITS))),150)
 
 # Hold repair margin (ps)

@@ -144,14 +144,14 @@ The two-engine model at 256 QPs is slow in Verilator. A top-level test runs at 7
 
 ### Last measurement
 
-In `make ci` on an otherwise idle machine, while its checks still ran one after another (`.ci/run` on a clean clone, 41 minutes in all), coverage took about 17 minutes, with the top-level build at 149 s and the host unit build at 333 s. Every run passed except the listed known failure of `rx_rate_min`, whose coverage counts, and the target passed.
+In `make ci` (`.ci/run` on a clean clone, 40.5 minutes with the checks side by side, on a machine that also ran two layouts), every run passed except the listed known failures, whose coverage counts, and the target passed.
 
 | Figure | Value |
 | --- | --- |
-| lines in `rtl/` | 99.5% (3,874 of 3,892) |
-| branches in `rtl/` | 99.1% (1,403 of 1,416), lowest `nv_axi_mux.sv` at 96.1% |
+| lines in `rtl/` | 99.5% (4,004 of 4,023) |
+| branches in `rtl/` | 99.3% (1,466 of 1,477), lowest `nv_pkt_gen_table_intake.sv` at 95.5% |
 | files below 90% of lines or branches | none |
-| cover points hit | 36 of 40, the other 4 listed in `coverage_gaps.list` |
+| cover points hit | 39 of 39 |
 
 Before that, a run at three runs at once on a shared machine failed on three counts, each since dealt with: the two host unit runs stopped at the assertion that a generator pulse is taken, because a forked stimulus loop of the host testbench never stopped in Verilator and sent pulses into the sweep after a reset (mended in the testbench); `hot_receive_1k` seed 63 saw a confirmed count go back between two ACKs (an RX_COMPLETE left placement ahead of an older RX_DATA of its QP, since mended in the RTL); and `pl_complete_skipped`, listed as a gap, was hit, so the gap was removed.
 

@@ -68,9 +68,7 @@ module nv_host_csr
 
     // Counter increments
     input nv_cnt_vec_t                          unit_cnt,
-    input logic        [NUM_CNT-1:0][INC_W-1:0] host_cnt,
-    input logic        [  INC_W-1:0]            cnt_cq_error,   // ring entries not written
-    input logic                                 cnt_tx_unready  // frame of a QP not ready
+    input logic        [NUM_CNT-1:0][INC_W-1:0] host_cnt
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -532,8 +530,6 @@ module nv_host_csr
     own_cnt                     = '0;
     own_cnt[CNT_HI_CMD_REFUSED] = INC_W'(start_write && own_refused);
     own_cnt[CNT_HI_DB_IGNORED]  = INC_W'(start_write && own_db_ignored);
-    own_cnt[CNT_HI_CQ_ERROR]    = cnt_cq_error;
-    own_cnt[CNT_TX_NOT_READY]   = INC_W'(cnt_tx_unready);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -206,9 +206,7 @@ module nv_host_if
       .cmpl_init_done (cmpl_init_done),
       .init_done      (init_done),
       .unit_cnt       (unit_cnt),
-      .host_cnt       (host_cnt),
-      .cnt_cq_error   (cmpl_cnt_cq_error),
-      .cnt_tx_unready (cnt_tx_not_ready)
+      .host_cnt       (host_cnt)
   );
 
   // QP PIPELINE
@@ -531,6 +529,8 @@ module nv_host_if
     host_cnt[CNT_HI_CMD_REFUSED] = 2'(cnt_cmd_refused);
     host_cnt[CNT_HI_CQ_OVERRUN]  = 2'(cmpl_cnt_overrun);
     host_cnt[CNT_HI_AXI_ERROR]   = 2'(cmpl_cnt_axi_error) + 2'(fetch_cnt_axi_error);
+    host_cnt[CNT_HI_CQ_ERROR]    = cmpl_cnt_cq_error;
+    host_cnt[CNT_TX_NOT_READY]   = 2'(cnt_tx_not_ready);
   end
 
   // AXI ARBITRATION

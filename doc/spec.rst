@@ -67,7 +67,8 @@ Every ``*_valid``/``*_ready`` pair is a standard valid-ready handshake: a
 transfer happens in a cycle where both are high, and a source that raised
 valid keeps it and its data until the transfer. Ports with ``valid`` and no
 ``ready`` must be taken in the cycle they are valid. Every unit with per-QP
-tables clears them after reset with a sweep of at most ``num_qp`` cycles and
+tables clears them after reset with a sweep of at most ``num_qp`` cycles (the
+timer at most the larger of ``num_qp`` and 512, for its wheel heads) and
 raises ``init_done`` when done. The host interface's ``STATUS.init_done`` is
 the AND of them.
 
@@ -102,9 +103,9 @@ Per frame the parser:
    the first (``beat_*``), in frame order. The payload starts at byte
    ``payload_start`` of the first beat.
 
-The frame FIFO holds ``rx_fifo_beats`` beats. Dropped frames leave nothing in
-it. A frame accepted consumes exactly one credit, used by the RX_ACK or by
-placement's RX_DATA for that packet.
+The frame FIFO holds ``rx_fifo_beats`` beats and as many header slots, 128 of
+each. Dropped frames leave nothing in it. A frame accepted consumes exactly
+one credit, used by the RX_ACK or by placement's RX_DATA for that packet.
 
 Room is taken at the first beat. An ACK takes one of 8 ACK slots. A data
 frame takes one of ``rx_fifo_beats`` header slots and
@@ -230,12 +231,15 @@ enqueue and one dequeue a cycle, including both on one QP.
 
 Credits. A request is granted when free entries minus credits outstanding
 exceed ``ev_reserved`` and the QP's queued count plus its outstanding credits
-is below ``QP_CAP``. The per-QP count may be a few cycles old. A grant
-reserves an entry until the credited event is enqueued. Placement emits an
-RX_DATA for every packet it gets, closed QP or not, so every credit is used
-by an event. An event that merges uses its credit and returns the entry, so
-the entry is free again two cycles after the enqueue and the QP's count
-does not grow.
+is below ``QP_CAP``. The shared room is judged in the cycle after the
+request. An entry freed by a dequeue counts for a request made two or more
+cycles after the dequeue, and an uncredited event entered in the request's
+cycle or the next counts against it. The per-QP count may be a few cycles
+old. A grant reserves an entry until the credited event is enqueued.
+Placement emits an RX_DATA for every packet it gets, closed QP or not, so
+every credit is used by an event. An event that merges uses its credit and
+returns the entry, so the entry is free again two cycles after the enqueue
+and the QP's count does not grow.
 
 Merging. An RX_DATA merges into the tail of its QP's list when the tail is
 an RX_DATA, the tail is still queued after every dequeue issued up to the
@@ -250,8 +254,10 @@ the state it would reach from the events one by one:
   entry.
 - When a placed PSN of an earlier event is above the newer rcv_nxt and
   later than the newer event's own placed PSN, ``psn_low`` takes its bits
-  8:0 and ``kept`` is set. Otherwise the newer ``psn_low`` stays and
-  ``kept`` is clear.
+  8:0 and ``kept`` is set. When the newer RX_DATA placed nothing
+  (DUPLICATE, OUT_OF_WINDOW, NO_BUFFER), the latest placed PSN of the
+  earlier events above the newer rcv_nxt is kept. Otherwise the newer
+  ``psn_low`` stays and ``kept`` is clear.
 
 Every other kind, and an RX_DATA behind any other kind, takes an entry of
 its own. Placement leaves ``folded`` and ``kept`` clear. A merge gives no
@@ -464,7 +470,7 @@ current one:
   probe opens no recovery round and leaves stalls as they are.
 - When retries passes RETRY_LIMIT, the context goes to failed, the timer is
   cancelled and CR_FATAL with RETRY_EXCEEDED is requested. The host interface
-  then drains the QP.
+  then drains the QP. The timeout that passes RETRY_LIMIT resends nothing.
 
 Receiver (pipeline side)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,8 +517,9 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   Offset = (PSN − start) << mtu_log. A resend of a PSN outside [snd_una copy,
   tx_next) is dropped at issue and counted (GI_PROBE is exempt from the
   lower bound).
-- A new-data read fetches up to 4 KB of one message inside one 4 KB page,
-  covering as many whole packets as fit. A resend read fetches one packet.
+- A new-data read fetches up to 4 KB of one message inside the 4 KB page of
+  host memory that holds its first byte, covering as many whole packets as
+  fit. A resend read fetches one packet.
 - Every read has its own ID and a staging slot of 33 lines of 128 bytes. The
   pool of ``max_reads`` IDs (AXI IDs from 0) serves resends and new data
   alike. The ``retx_slots`` spare IDs (AXI IDs from 0x20) serve resends only,
@@ -581,20 +588,20 @@ Timer
 ~~~~~
 
 Per QP one timer: deadline, generation, armed. Two wheels: 256 slots of one
-tick and 256 slots of 256 ticks, the tick from TIMER_DIV cycles. A start
-with delay d puts the timer in the fine wheel when d < 256, else in the
-coarse wheel, from which it drops to the fine wheel on its coarse slot.
-Cancel and restart take effect at once, whatever list the timer is on. A
-timer fires in the tick of its deadline or the next, as long as one tick's
-walk (about 4 cycles plus one per expiry or cascaded timer) fits in
-TIMER_DIV cycles. A walker that falls more than 255 ticks behind drops ticks,
-so timers fire late, never early. A cancel or restart in the old deadline's
-own tick can still let that expiry out once, with the old generation, which
-the pipeline discards. The first tick comes TIMER_DIV cycles after
-``init_done``. The expiry is a TIMEOUT
-event with the generation of the start that armed it. Commands are taken one
-a cycle and never wait for expiries. Expiries leave at one a cycle while the
-event buffer takes them.
+tick and 256 slots of 256 ticks, the tick from TIMER_DIV cycles. A start with
+delay d puts the timer in the fine wheel when d < 256, else in the coarse
+wheel, from which it drops to the fine wheel on its coarse slot. Cancel and
+restart take effect at once, whatever list the timer is on. A timer fires in
+the tick of its deadline or the next, as long as one tick's walk (about 4
+cycles plus one per expiry or cascaded timer) fits in the cycles of the tick
+that carry no command, because commands go first. Timers due while the walker
+is behind fire as it catches up. A walker that falls more than 255 ticks
+behind drops ticks, so timers fire late, never early. A cancel or restart in
+the old deadline's own tick can still let that expiry out once, with the old
+generation, which the pipeline discards. The first tick comes TIMER_DIV
+cycles after ``init_done``. The expiry is a TIMEOUT event with the generation
+of the start that armed it. Commands are taken one a cycle and never wait for
+expiries. Expiries leave at one a cycle while the event buffer takes them.
 
 Host interface
 ~~~~~~~~~~~~~~

@@ -171,7 +171,7 @@ Host memory
      - wr_id
    * - 8 to 11
      - byte count: the posted length for a send, the received message length
-       for a receive
+       for a receive, zero for a FLUSHED receive
    * - 12 to 13
      - work-entry index (16-bit ring index)
    * - 14 to 15
@@ -245,7 +245,8 @@ AXI4 master
      - Use
    * - reads 0x00 to 0x21
      - payload reads of the packet generator, one ID per outstanding read
-       (0x00 to 0x1F new data, 0x20 and 0x21 retransmits)
+       (0x00 to 0x1F new data, 0x20 and 0x21 retransmits). A read that
+       crosses a 4 KB boundary of host memory is two bursts on its ID.
    * - read 0x30
      - work-entry fetch
    * - read 0x31
@@ -266,7 +267,8 @@ a few cycles. The register port works during reset of the engine's units
 only while ``rst_n`` is high. The values below are the reset values.
 
 The register table is given in ``sw/nv_regs.csv`` and generated into the C
-header ``sw/nv_regs.h`` and the package ``rtl/nv_regs_pkg.sv``.
+header ``sw/nv_regs.h`` and the package ``rtl/nv_regs_pkg.sv``. A read of a
+write-only register returns zero with OKAY.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -404,6 +406,8 @@ alone while QPs are open.
 
 The write response of ``QP_CMD`` is returned after the command has been
 accepted or refused, so ``QP_CMD_STATUS`` read after it gives the result.
+The engine has 4,096 QPs (256 at the layout size). ``QP_STAT`` reads zero
+while ``QP_STAT_SEL`` holds a QPN past the last.
 
 .. list-table:: Completion rings
    :header-rows: 1
@@ -440,7 +444,11 @@ accepted or refused, so ``QP_CMD_STATUS`` read after it gives the result.
      - bits 15:0 ring index of the first slot whose rewrite failed, zero
        while CQ_STAT bit 1 is clear
 
-A CQ must be set up before a QP that names it is opened.
+A CQ must be set up before a QP that names it is opened. The engine has 256
+CQs (16 at the layout size). A qp_open whose ``QP_CQ`` names a CQ past the
+last and a ``CQ_CMD`` for one are refused and counted in HI_CMD_REFUSED, and
+a ``CQ_DOORBELL`` for one is ignored and counted in HI_DB_IGNORED.
+``CQ_STAT_SEL`` takes its value modulo the number of CQs.
 
 .. list-table:: Doorbells
    :header-rows: 1
@@ -546,10 +554,11 @@ A CQ must be set up before a QP that names it is opened.
        chunk)
    * - 0x464
      - HI_CMD_REFUSED
-     - QP commands refused
+     - QP and CQ commands refused
    * - 0x468
      - EV_ENQUEUED
-     - events entered into the event buffer
+     - events entered into the event buffer, an RX_DATA merged into the tail
+       included
    * - 0x46C
      - EV_WAIT_FULL
      - cycles a timer or host event waited for a free entry
@@ -640,14 +649,14 @@ frame for it accepted before draining began has been placed and every
 payload read issued for it has returned. It then writes the remaining
 completions in order: for an error, the status (RETRY_EXCEEDED or
 DMA_ERROR) for the oldest uncompleted send entry, and FLUSHED for every
-other posted send entry and every posted receive entry that has not
-completed; for a reset, FLUSHED for all of them. A completion write that
-fails is written again. The entry whose error takes its QP out of ready
-carries DMA_ERROR, and every other entry its own status, so a QP reports a
-write failure once. When that entry is a send, the drain writes FLUSHED for
-the oldest uncompleted send entry as well. Then the QP is in error (or in
-reset after qp_reset). No write for the QP reaches host
-memory after its FLUSHED completions.
+other posted send entry, one over 16 MB included, and every posted receive
+entry that has not completed; for a reset, FLUSHED for all of them. A
+completion write that fails is written again. The entry whose error takes
+its QP out of ready carries DMA_ERROR, and every other rewritten entry its
+own status, so a QP reports a write failure once. When that entry is a
+send, the drain writes FLUSHED for the oldest uncompleted send entry as
+well. Then the QP is in error (or in reset after qp_reset). No write for the
+QP reaches host memory after its FLUSHED completions.
 
 A draining QP's transmissions stop when its flush reaches the packet
 generator. Its frames that have not started on the transmit stream are then
@@ -670,8 +679,9 @@ Where requests meet
      - Outcome
    * - Two doorbells for one queue
      - each is a producer index, the later write wins; indices that go
-       backwards or move more than the ring size past the consumer are
-       ignored and counted
+       backwards, equal the consumer index or move more than the ring size
+       past the consumer are ignored and counted. Repeating the producer
+       index while entries are outstanding is accepted and changes nothing
    * - Doorbell and qp_open for one QP
      - register writes are served in order; a doorbell written before the
        open is ignored, one written after it is accepted
@@ -684,7 +694,8 @@ Where requests meet
      - the ring enters error at that slot (``CQ_STAT`` bit 1,
        ``CQ_ERR_INDEX``); no later write of the ring starts, and each
        completion not written counts in HI_CQ_ERROR until ``CQ_CMD``
-   * - qp_open on a QP not in reset, qp_reset on a QP in reset or draining
+   * - qp_open on a QP not in reset, qp_reset on a QP in reset or draining,
+       a QP command for a QPN past the last
      - refused, QP_CMD_STATUS bit 1, HI_CMD_REFUSED
    * - Frame for a QP in draining
      - dropped, RX_UNKNOWN_QP

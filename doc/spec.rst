@@ -232,10 +232,10 @@ enqueue and one dequeue a cycle, including both on one QP.
 Credits. A request is granted when free entries minus credits outstanding
 exceed ``ev_reserved`` and the QP's queued count plus its outstanding credits
 is below ``QP_CAP``. The shared room is judged in the cycle after the
-request. An entry freed by a dequeue counts for a request made two or more
-cycles after the dequeue, and an uncredited event entered in the request's
-cycle or the next counts against it. The per-QP count may be a few cycles
-old. A grant reserves an entry until the credited event is enqueued.
+request. Near the reserve the outcome is free in two windows: an entry freed
+by a dequeue may not yet count for a request made up to 5 cycles after the
+dequeue, and an uncredited event entered in the request's cycle or the next
+counts against it. The per-QP count may be a few cycles old. A grant reserves an entry until the credited event is enqueued.
 Placement emits an RX_DATA for every packet it gets, closed QP or not, so
 every credit is used by an event. An event that merges uses its credit and
 returns the entry, so the entry is free again two cycles after the enqueue

@@ -231,7 +231,8 @@ AXI4 master
    * - Bursts
      - 1 to 32 beats, never across a 4 KB boundary
    * - ``m_axi_rready``, ``m_axi_bready``
-     - always high out of reset: every reader reserves room before it issues
+     - low in reset and in the first cycle after it, high from then on, because
+       every reader reserves room before it issues
    * - Ordering
      - reads and writes are not ordered against each other; writes on one
        ID complete in order, reads on different IDs may return in any order
@@ -262,8 +263,14 @@ The AXI4-Lite port has 32-bit data and a 16-bit byte address. Only full
 32-bit aligned accesses are defined; WSTRB is ignored. A read or write of an
 unmapped address returns SLVERR and has no effect. A write to a read-only
 register returns SLVERR. Writes and reads are served one at a time, each in
-a few cycles. The register port works during reset of the engine's units
-only while ``rst_n`` is high. The values below are the reset values.
+a few cycles. The values below are the reset values.
+
+While ``rst_n`` is low, every ready of the engine is low (``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready``, ``m_axi_bready`` and
+``rx_tready``), so an access offered in reset waits. The register port first
+takes an access in the second cycle after reset, that is at the second rising
+clock edge with ``rst_n`` high, and answers it while the units still clear
+their tables.
 
 The register table is given in ``sw/nv_regs.csv`` and generated into the C
 header ``sw/nv_regs.h`` and the package ``rtl/nv_regs_pkg.sv``.
@@ -692,7 +699,8 @@ Where requests meet
      - every transfer in flight is abandoned, all QPs return to reset; the
        host and the MAC must reset their side of the buses with the engine
    * - First cycle after reset
-     - the register port accepts accesses; ``rx_tready`` stays low and
-       QP commands and doorbells are refused until ``init_done``
+     - every ready is still low. Register accesses and AXI responses are
+       taken from the second cycle, and until ``init_done`` ``rx_tready``
+       stays low and QP commands and doorbells are refused
    * - Send and receive completions of one QP
      - order between the two queues is free

@@ -739,9 +739,10 @@ Reset
 reset, counters zero. RAM contents are not reset. Each unit sweeps its
 per-QP tables after reset and raises ``init_done``. Until the host
 interface's ``init_done``, ``rx_tready`` is low and QP commands and
-doorbells are refused. The register port answers from the first cycle after
-reset. A reset abandons every transfer on the AXI ports: the host memory and
-the MAC must reset their side with the engine.
+doorbells are refused. Every ready of the engine is driven from a flop that
+reset clears, so it stays low in reset and in the first cycle after it. A
+reset abandons every transfer on the AXI ports: the host memory and the MAC
+must reset their side with the engine.
 
 Protocol models
 ---------------

@@ -100,6 +100,19 @@ module nv_axi_mux
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam axi_id_t GEN_ID_END = 6'h30;  // generator reads use IDs below this
 
+  // RESPONSE READIES
+  // The response readies are held low until the first clock edge after reset, because the
+  // response registers cannot take a beat while rst_n holds them.
+  logic out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
   // ROUND ROBIN
   // Grant the lowest requester above the last grant, else the lowest one. The two write
   // requesters go through it with a third that never requests, which grants the same.
@@ -199,7 +212,7 @@ module nv_axi_mux
   end
 
   assign r_dest_ready = (r_dest & {cpl_r_ready, wq_r_ready, gen_r_ready}) == r_dest;
-  assign m_axi_rready = !r_q_valid || r_dest_ready;
+  assign m_axi_rready = out_of_reset && (!r_q_valid || r_dest_ready);
   assign r_take       = m_axi_rvalid && m_axi_rready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -342,7 +355,7 @@ module nv_axi_mux
   assign b_in_dest[WR_PL]  = (m_axi_bid == AXI_ID_PLACEMENT);
   assign b_in_dest[WR_CPL] = (m_axi_bid == AXI_ID_CQE_WRITE);
   assign b_dest_ready      = (b_dest & {cpl_b_ready, pl_b_ready}) == b_dest;
-  assign m_axi_bready      = !b_q_valid || b_dest_ready;
+  assign m_axi_bready      = out_of_reset && (!b_q_valid || b_dest_ready);
   assign b_take            = m_axi_bvalid && m_axi_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -458,6 +471,10 @@ module nv_axi_mux
   a_write_ids :
   assert property ((pl_aw_valid |-> pl_aw.id == AXI_ID_PLACEMENT) and
     (cpl_aw_valid |-> cpl_aw.id == AXI_ID_CQE_WRITE));
+
+  // Reset
+  a_no_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_rready && !m_axi_bready);
 `endif
 
 endmodule

@@ -96,7 +96,10 @@ module nv_host_csr
   } state_e;
 
   // CHANNEL HOLDING REGISTERS
-  // Each channel is taken into its own register, so the ready outputs come from flops.
+  // Each channel is taken into its own register, so the ready outputs come from flops. They
+  // stay low until the first clock edge after reset, because the holding registers cannot
+  // take a transfer while rst_n holds them.
+  logic                  out_of_reset;
   logic                  aw_full;
   logic   [        15:0] aw_addr;
   logic                  w_full;
@@ -110,9 +113,9 @@ module nv_host_csr
   logic                  start_read;
   logic   [SETTLE_W-1:0] settle;
 
-  assign s_axil_awready = !aw_full;
-  assign s_axil_wready  = !w_full;
-  assign s_axil_arready = !ar_full;
+  assign s_axil_awready = out_of_reset && !aw_full;
+  assign s_axil_wready  = out_of_reset && !w_full;
+  assign s_axil_arready = out_of_reset && !ar_full;
   assign start_write    = (state == S_IDLE) && aw_full && w_full && !(ar_full && prefer_read);
   assign start_read     = (state == S_IDLE) && ar_full && !start_write;
 
@@ -333,6 +336,7 @@ module nv_host_csr
   // ACCESS SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_of_reset  <= 1'b0;
       aw_full       <= 1'b0;
       aw_addr       <= '0;
       w_full        <= 1'b0;
@@ -352,15 +356,16 @@ module nv_host_csr
       qp_cmd_status <= '0;
       settle        <= '0;
     end else begin
-      if (s_axil_awvalid && !aw_full) begin
+      out_of_reset <= 1'b1;
+      if (s_axil_awvalid && s_axil_awready) begin
         aw_full <= 1'b1;
         aw_addr <= s_axil_awaddr;
       end
-      if (s_axil_wvalid && !w_full) begin
+      if (s_axil_wvalid && s_axil_wready) begin
         w_full <= 1'b1;
         w_data <= s_axil_wdata;
       end
-      if (s_axil_arvalid && !ar_full) begin
+      if (s_axil_arvalid && s_axil_arready) begin
         ar_full <= 1'b1;
         ar_addr <= s_axil_araddr;
       end
@@ -574,6 +579,11 @@ module nv_host_csr
   assert property (!(s_axil_bvalid && s_axil_rvalid));
   a_setup_stable :
   assert property ((state == S_CMD) || (state == S_RSP) |-> $stable(setup));
+
+  // Reset
+  a_no_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+    !s_axil_arready && !init_done);
 `endif
 
 endmodule

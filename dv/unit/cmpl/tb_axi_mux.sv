@@ -16,11 +16,15 @@ module tb_axi_mux;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
   int errors = 0;
+  bit probe = 1'b1;  // memory responses held through the first reset, sources idle
 
   always #5 clk = ~clk;
+
+  // A falling reset edge ahead of the first clock edge, so every flop starts known
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -219,7 +223,7 @@ module tb_axi_mux;
   always @(posedge clk) begin
     int k;
     int beat;
-    if (rst_n) begin
+    if (rst_n && !probe) begin
       for (int src = 0; src < 3; src++) begin
         if (ar_valid[src] && ar_ready[src]) begin
           rd_sent[src].push_back(ar[src]);
@@ -281,7 +285,7 @@ module tb_axi_mux;
 
   always @(posedge clk) begin
     nv_axi_a_t a;
-    if (rst_n) begin
+    if (rst_n && !probe) begin
       for (int port = 0; port < 2; port++) begin
         if (b_valid[port]) begin
           if (b[port].id !== ((port == 0) ? AXI_ID_PLACEMENT : AXI_ID_CQE_WRITE)) begin
@@ -376,7 +380,7 @@ module tb_axi_mux;
     int           src;
     nv_axi_a_t    a;
     slave_burst_t sb;
-    if (rst_n) begin
+    if (rst_n && !probe) begin
       if (m_axi_arvalid && (m_axi_arsize !== 3'd7 || m_axi_arburst !== 2'b01)) fail("AR size");
       if (m_axi_awvalid && (m_axi_awsize !== 3'd7 || m_axi_awburst !== 2'b01)) fail("AW size");
       if (m_axi_arvalid && m_axi_arready) begin
@@ -471,6 +475,71 @@ module tb_axi_mux;
     end
   end
 
+  // RESPONSES HELD THROUGH RESET
+  // A read beat and a write response are offered from the first reset cycle. Neither may be
+  // taken while rst_n is low, and both must reach their source after reset.
+  localparam logic [63:0] PROBE_ADDR = 64'h0000_0FFF_F000;
+  localparam logic [1:0] AXI_SLVERR = 2'b10;
+
+  task automatic reset_probe();
+    int reset_cycles = $urandom_range(12, 3);
+    int edges = 0;
+    bit r_taken = 1'b0;
+    bit b_taken = 1'b0;
+    bit r_seen = 1'b0;
+    bit b_seen = 1'b0;
+    m_axi_rvalid = 1'b1;
+    m_axi_rid    = AXI_ID_WQE_FETCH;
+    m_axi_rdata  = read_pattern(PROBE_ADDR, 0);
+    m_axi_rresp  = AXI_OKAY;
+    m_axi_rlast  = 1'b1;
+    m_axi_bvalid = 1'b1;
+    m_axi_bid    = AXI_ID_CQE_WRITE;
+    m_axi_bresp  = AXI_SLVERR;
+    repeat (reset_cycles) begin
+      @(posedge clk);
+      if (m_axi_rready !== 1'b0 || m_axi_bready !== 1'b0) begin
+        fail($sformatf("rready %b bready %b in reset", m_axi_rready, m_axi_bready));
+      end
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    while (!(r_seen && b_seen) && edges < 8) begin
+      @(posedge clk);
+      edges++;
+      if (r_valid[SRC_WQ]) begin
+        r_seen = 1'b1;
+        if (!r_taken) fail("read beat reached its source before it was taken");
+        if (r[SRC_WQ].data !== read_pattern(PROBE_ADDR, 0) || r[SRC_WQ].resp !== AXI_OKAY ||
+            r[SRC_WQ].last !== 1'b1 || r[SRC_WQ].id !== AXI_ID_WQE_FETCH) begin
+          fail("read beat held through reset reached its source changed");
+        end
+      end
+      if (b_valid[1]) begin
+        b_seen = 1'b1;
+        if (!b_taken) fail("write response reached its source before it was taken");
+        if (b[1].id !== AXI_ID_CQE_WRITE || b[1].resp !== AXI_SLVERR) begin
+          fail("write response held through reset reached its source changed");
+        end
+      end
+      if (r_valid[SRC_GEN] || r_valid[SRC_CPL_RD] || b_valid[0]) fail("held response misrouted");
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (edges != 2) fail($sformatf("read beat taken at edge %0d after reset, expected 2", edges));
+        r_taken = 1'b1;
+        m_axi_rvalid <= 1'b0;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        if (edges != 2) fail($sformatf("write response taken at edge %0d after reset, expected 2", edges));
+        b_taken = 1'b1;
+        m_axi_bvalid <= 1'b0;
+      end
+    end
+    if (!r_seen || !b_seen) fail("responses held through reset never reached their sources");
+    @(negedge clk);
+    rst_n = 1'b0;
+    probe = 1'b0;
+  endtask
+
   // SEQUENCE
   int seed = 1;
 
@@ -487,6 +556,7 @@ module tb_axi_mux;
   initial begin
     if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
     $display("seed %0d", seed);
+    reset_probe();
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 

@@ -26,6 +26,7 @@ module tb_host;
   // Register map of the interface document
   localparam bit [15:0] A_ID = 16'h000;
   localparam bit [15:0] A_STATUS = 16'h004;
+  localparam bit [15:0] A_TIMER_DIV = 16'h028;
   localparam bit [15:0] A_QP_SQ_BASE_LO = 16'h100;
   localparam bit [15:0] A_QP_SQ_BASE_HI = 16'h104;
   localparam bit [15:0] A_QP_RQ_BASE_LO = 16'h108;
@@ -1352,57 +1353,87 @@ module tb_host;
     pulse_enable = 1'b1;
   endtask
 
+  // No ready of the register port or of the memory responses while rst_n is low
+  int reset_edges_held;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      if ({s_axil_arready, s_axil_awready, s_axil_wready, m_axi_rready, m_axi_bready} !== '0) begin
+        $error("ready in reset: arready %b awready %b wready %b rready %b bready %b",
+               s_axil_arready, s_axil_awready, s_axil_wready, m_axi_rready, m_axi_bready);
+      end
+      if (s_axil_arvalid && s_axil_awvalid && s_axil_wvalid) reset_edges_held++;
+    end
+  end
+
+  // Reset with a read of ID and a write of TIMER_DIV offered from its first cycle
   task automatic do_reset(input int cycles);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = A_ID;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = A_TIMER_DIV;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = 32'h0000_1234;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    reset_edges_held = 0;
     @(negedge clk);
     rst_n = 1'b0;
     unit_init_done = '0;
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid = 1'b0;
-    s_axil_bready = 1'b0;
-    s_axil_arvalid = 1'b0;
-    s_axil_rready = 1'b0;
     repeat (cycles) @(negedge clk);
     model_reset();
   endtask
 
-  // Release reset with a read of ID and a write of UDP_PORT in the first cycle
+  // The accesses held through reset are taken at the second clock edge after it and answered
   task automatic release_with_access();
-    bit [31:0] data;
-    bit [ 1:0] resp;
+    int edges = 0;
+    bit read_taken = 1'b0;
+    bit write_taken = 1'b0;
+    if (reset_edges_held < 3) $error("accesses held for %0d reset edges", reset_edges_held);
     rst_n = 1'b1;
-    s_axil_arvalid = 1'b1;
-    s_axil_araddr = A_ID;
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr = 16'h024;
-    s_axil_wvalid = 1'b1;
-    s_axil_wdata = 32'h0000_1234;
-    @(posedge clk);
-    if (!s_axil_arready || !s_axil_awready || !s_axil_wready) begin
-      $error("register port not ready in the first cycle after reset");
+    while (!(read_taken && write_taken) && edges < 8) begin
+      @(posedge clk);
+      edges++;
+      if (s_axil_arvalid && s_axil_arready) begin
+        if (edges != 2) $error("ID read taken at edge %0d after reset, expected 2", edges);
+        read_taken = 1'b1;
+        s_axil_arvalid <= 1'b0;
+      end
+      if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) begin
+        if (edges != 2) $error("TIMER_DIV write taken at edge %0d after reset, expected 2", edges);
+        write_taken = 1'b1;
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid  <= 1'b0;
+      end
     end
-    s_axil_arvalid <= 1'b0;
-    s_axil_awvalid <= 1'b0;
-    s_axil_wvalid  <= 1'b0;
-    s_axil_rready  <= 1'b1;
-    s_axil_bready  <= 1'b1;
+    if (!read_taken || !write_taken) begin
+      $error("accesses held through reset not taken within %0d edges", edges);
+      s_axil_arvalid <= 1'b0;
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
+    end
+    s_axil_rready <= 1'b1;
+    s_axil_bready <= 1'b1;
     fork
       begin
         @(posedge clk);
         while (!s_axil_rvalid) @(posedge clk);
         if (s_axil_rdata != 32'h4E56_0100 || s_axil_rresp != OKAY) begin
-          $error("first-cycle ID read: %h resp %0d", s_axil_rdata, s_axil_rresp);
+          $error("ID read held through reset: %h resp %0d", s_axil_rdata, s_axil_rresp);
         end
         s_axil_rready <= 1'b0;
       end
       begin
         @(posedge clk);
         while (!s_axil_bvalid) @(posedge clk);
-        if (s_axil_bresp != OKAY) $error("first-cycle write resp %0d", s_axil_bresp);
+        if (s_axil_bresp != OKAY) begin
+          $error("TIMER_DIV write held through reset: resp %0d", s_axil_bresp);
+        end
         s_axil_bready <= 1'b0;
       end
     join
-    rd_check(16'h024, 32'h1234, "UDP_PORT written in the first cycle");
-    wr(16'h024, 32'h4E56);
+    rd_check(A_TIMER_DIV, 32'h1234, "TIMER_DIV written through reset");
+    wr(A_TIMER_DIV, 32'h140);
   endtask
 
   task automatic test_before_init();
@@ -1854,7 +1885,7 @@ module tb_host;
     post_send(q, 12);
     post_recv(q, 12);
     repeat ($urandom_range(60, 10)) @(posedge clk);
-    do_reset(5);
+    do_reset($urandom_range(12, 3));
     release_with_access();
     test_before_init();
     cq_setup(0, 10);
@@ -2199,7 +2230,7 @@ module tb_host;
     max_in_cache = 0;
     model_reset();
     for (int b = 0; b < 16 * 32; b++) mem.poke(GEN_REGION + 128 * b, {$urandom, $urandom}, 8);
-    do_reset(4);
+    do_reset($urandom_range(12, 3));
     release_with_access();
     pulse_enable   = 1'b1;
     payload_enable = 1'b1;

@@ -650,9 +650,12 @@ DMA_ERROR) for the oldest uncompleted send entry, and FLUSHED for every
 other posted send entry and every posted receive entry that has not
 completed; for a reset, FLUSHED for all of them. A completion write that
 fails is written again. The entry whose error takes its QP out of ready
-carries DMA_ERROR, and every other entry its own status, so a QP reports a
-write failure once. When that entry is a send, the drain writes FLUSHED for
-the oldest uncompleted send entry as well. Then the QP is in error (or in
+carries DMA_ERROR. Every other entry of a failed completion write carries its
+own status, and every other receive entry that completes after a failed
+payload write of its QP carries FLUSHED, so a QP reports a write failure
+once. When the
+DMA_ERROR entry is a send, the drain writes FLUSHED for the oldest
+uncompleted send entry as well. Then the QP is in error (or in
 reset after qp_reset). No write for the QP reaches host
 memory after its FLUSHED completions.
 

@@ -199,8 +199,8 @@ of the next message to complete, a completion marker for that message goes
 into the same FIFO behind every write issued so far. When the marker reaches
 the head, every write of the message has its response: the message has
 reached its completion point. Placement then requests its receive completion
-(``rcq_req``, status OK, LENGTH_ERROR, or DMA_ERROR if a write of the QP
-failed), advances the confirmed count, and offers RX_COMPLETE as an
+(``rcq_req``, status OK, LENGTH_ERROR, or DMA_ERROR once a write of the QP
+has failed), advances the confirmed count, and offers RX_COMPLETE as an
 uncredited event (``credited`` clear). The count sent to the peer (in
 RX_DATA and RX_COMPLETE) stops at the first message with a failed write and
 stays there until the QP is opened again, so the sender never completes that
@@ -208,7 +208,7 @@ message OK. The sender then times out to RETRY_EXCEEDED while the receiver
 drains with DMA_ERROR. Markers are made in message order per
 QP, so completions are in RQ order. A write with an error response gives a
 DMA_ERROR completion request for its message, which starts the QP's drain in
-the host interface, and no later completion of that QP is OK.
+the host interface. Every later request of that QP carries DMA_ERROR as well.
 
 While the completion ring has room, the event buffer is not full and host
 memory answers every write within 24 cycles, a receive completion of a QP
@@ -684,8 +684,10 @@ and a DMA_ERROR receive completion starts the drain itself. An error for a QP
 that is not ready changes nothing. Every QP that fails therefore drains
 exactly once, writes exactly one error completion on its send queue and
 FLUSHED for the other entries it still holds, and ``QP_STAT`` shows it in
-error with the cause. A DMA_ERROR receive completion is the one error
-completion on the receive queue.
+error with the cause. A receive completion requested with DMA_ERROR keeps
+that status only when it finds its QP ready, and so drains it. For a QP that
+is draining already it is written FLUSHED, so a DMA_ERROR receive completion
+is the one error completion on the receive queue.
 
 A completion entry whose write gets an error response is written once more,
 to the same slot, because software polls the slots in order and would

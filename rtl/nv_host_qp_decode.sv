@@ -259,9 +259,15 @@ module nv_host_qp_decode
           range_data.status = op.status;
           nxt.rq_ci         = op.idx + 1'b1;
           action.we         = 1'b1;
-          if (ready && (op.status == ST_DMA_ERROR)) begin
-            to_drain  = 1'b1;
-            nxt.cause = ST_DMA_ERROR;
+          // Placement asks for DMA_ERROR on every completion of a QP after a failed write. Only
+          // the one that finds the QP ready and drains it keeps it, the others are FLUSHED.
+          if (op.status == ST_DMA_ERROR) begin
+            if (ready) begin
+              to_drain  = 1'b1;
+              nxt.cause = ST_DMA_ERROR;
+            end else begin
+              range_data.status = ST_FLUSHED;
+            end
           end
         end
       end

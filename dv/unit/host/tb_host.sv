@@ -2088,6 +2088,46 @@ module tb_host;
     expect_cq_error(cq, 1'b0);
   endtask
 
+  // Placement asks for DMA_ERROR on every receive completion of a QP after a failed write. Only
+  // the first, which takes the QP out of ready, is written with it, and the next is FLUSHED.
+  task automatic test_recv_error_twice();
+    int q = 41;
+    int errors_before = cqe_by_status[ST_DMA_I];
+    int flushed_before = cqe_by_status[ST_FLUSHED_I];
+    send_done_pct = 0;
+    rcq_pct = 0;
+    qp_open(q, 4, 4, 0, 1, 12);
+    post_recv(q, 4);
+    wait_fetched(q, 0, 4);
+    for (int k = 0; k < 2; k++) begin
+      automatic wqe_t w = fetched_rq[q].pop_front();
+      automatic wqe_t p = rq_posted[q].pop_front();
+      automatic nv_rcq_req_t r = '0;
+      if (p.idx != w.idx) $error("model: receive %0d completed ahead of %0d", w.idx, p.idx);
+      r.qpn    = q;
+      r.rq_idx = w.idx;
+      r.bytes  = $urandom_range(w.len);
+      r.status = ST_DMA_ERROR;
+      expect_recv(q, w, r.bytes, (k == 0) ? ST_DMA_I : ST_FLUSHED_I);
+      rcq_q.push_back(r);
+    end
+    qp_cause[q] = ST_DMA_I;
+    qp_state[q] = Q_DRAINING;
+    wait_state(q, Q_ERROR, ST_DMA_I);
+    send_done_pct = 20;
+    rcq_pct = 20;
+    poll_until_done();
+    if (cqe_by_status[ST_DMA_I] - errors_before != 1) begin
+      $error("QP %0d: %0d DMA_ERROR receive completions, expected 1", q,
+             cqe_by_status[ST_DMA_I] - errors_before);
+    end
+    if (cqe_by_status[ST_FLUSHED_I] - flushed_before != 3) begin
+      $error("QP %0d: %0d FLUSHED receive completions, expected 3", q,
+             cqe_by_status[ST_FLUSHED_I] - flushed_before);
+    end
+    qp_reset_and_wait(q);
+  endtask
+
   // Drain steps offered to the QP pipeline and not taken, by step
   int drain_stalled[4];
 
@@ -2250,6 +2290,7 @@ module tb_host;
     test_reset_after_open();
     test_cmpl_error();
     test_cmpl_error_twice();
+    test_recv_error_twice();
     test_drain_busy();
     test_random(150);
     test_reset_in_traffic();

@@ -267,6 +267,7 @@ module nv_host_qp_decode
               nxt.cause = ST_DMA_ERROR;
             end else begin
               range_data.status = ST_FLUSHED;
+              range_data.bytes  = '0;
             end
           end
         end

@@ -2108,7 +2108,7 @@ module tb_host;
       r.rq_idx = w.idx;
       r.bytes  = $urandom_range(w.len);
       r.status = ST_DMA_ERROR;
-      expect_recv(q, w, r.bytes, (k == 0) ? ST_DMA_I : ST_FLUSHED_I);
+      expect_recv(q, w, (k == 0) ? r.bytes : 0, (k == 0) ? ST_DMA_I : ST_FLUSHED_I);
       rcq_q.push_back(r);
     end
     qp_cause[q] = ST_DMA_I;

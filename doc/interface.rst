@@ -231,7 +231,8 @@ AXI4 master
    * - Bursts
      - 1 to 32 beats, never across a 4 KB boundary
    * - ``m_axi_rready``, ``m_axi_bready``
-     - always high out of reset: every reader reserves room before it issues
+     - low in reset and in the first cycle after it, high from then on, because
+       every reader reserves room before it issues
    * - Ordering
      - reads and writes are not ordered against each other; writes on one
        ID complete in order, reads on different IDs may return in any order
@@ -263,8 +264,14 @@ The AXI4-Lite port has 32-bit data and a 16-bit byte address. Only full
 32-bit aligned accesses are defined; WSTRB is ignored. A read or write of an
 unmapped address returns SLVERR and has no effect. A write to a read-only
 register returns SLVERR. Writes and reads are served one at a time, each in
-a few cycles. The register port works during reset of the engine's units
-only while ``rst_n`` is high. The values below are the reset values.
+a few cycles. The values below are the reset values.
+
+While ``rst_n`` is low, every ready of the engine is low (``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready``, ``m_axi_bready`` and
+``rx_tready``), so an access offered in reset waits. The register port first
+takes an access in the second cycle after reset, that is at the second rising
+clock edge with ``rst_n`` high, and answers it while the units still clear
+their tables.
 
 The register table is given in ``sw/nv_regs.csv`` and generated into the C
 header ``sw/nv_regs.h`` and the package ``rtl/nv_regs_pkg.sv``. A read of a
@@ -652,11 +659,13 @@ DMA_ERROR) for the oldest uncompleted send entry, and FLUSHED for every
 other posted send entry, one over 16 MB included, and every posted receive
 entry that has not completed; for a reset, FLUSHED for all of them. A
 completion write that fails is written again. The entry whose error takes
-its QP out of ready carries DMA_ERROR, and every other rewritten entry its
-own status, so a QP reports a write failure once. When that entry is a
-send, the drain writes FLUSHED for the oldest uncompleted send entry as
-well. Then the QP is in error (or in reset after qp_reset). No write for the
-QP reaches host memory after its FLUSHED completions.
+its QP out of ready carries DMA_ERROR. Every other rewritten entry carries
+its own status, and every other receive entry that completes after a failed
+payload write of its QP carries FLUSHED, so a QP reports a write failure
+once. When the DMA_ERROR entry is a send, the drain writes FLUSHED for the
+oldest uncompleted send entry as well. Then the QP is in error (or in reset
+after qp_reset). No write for the QP reaches host memory after its FLUSHED
+completions.
 
 A draining QP's transmissions stop when its flush reaches the packet
 generator. Its frames that have not started on the transmit stream are then
@@ -703,7 +712,8 @@ Where requests meet
      - every transfer in flight is abandoned, all QPs return to reset; the
        host and the MAC must reset their side of the buses with the engine
    * - First cycle after reset
-     - the register port accepts accesses; ``rx_tready`` stays low and
-       QP commands and doorbells are refused until ``init_done``
+     - every ready is still low. Register accesses and AXI responses are
+       taken from the second cycle, and until ``init_done`` ``rx_tready``
+       stays low and QP commands and doorbells are refused
    * - Send and receive completions of one QP
      - order between the two queues is free

@@ -119,6 +119,7 @@ module nv_pkt_gen
   read_id_t                      retx_free_id;
   logic                          stream_held;
   qpn_t                          stream_qpn;
+  logic                          held_frame;
   logic                          cnt_data;
   logic                          cnt_retx;
   logic                          cnt_ack;
@@ -232,6 +233,7 @@ module nv_pkt_gen
       .flush_done_valid (flush_done_valid),
       .flush_done_qpn   (flush_done_qpn),
       .held_qpn         (held_qpn),
+      .held_frame       (held_frame),
       .held             (held),
       .ar_valid         (ar_valid),
       .ar_ready         (ar_ready),
@@ -294,6 +296,8 @@ module nv_pkt_gen
       .retx_free_id  (retx_free_id),
       .stream_held   (stream_held),
       .stream_qpn    (stream_qpn),
+      .held_qpn      (held_qpn),
+      .held_frame    (held_frame),
       .stop_valid    (flush_mark_valid),
       .stop_qpn      (flush_mark_qpn),
       .stg_re        (stg_re),

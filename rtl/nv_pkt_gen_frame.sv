@@ -39,6 +39,10 @@ module nv_pkt_gen_frame
     output logic                   stream_held,
     output qpn_t                   stream_qpn,
 
+    // New-data frame of held_qpn taken and not yet sent
+    input  qpn_t held_qpn,
+    output logic held_frame,
+
     // QP that stops now
     input logic stop_valid,
     input qpn_t stop_qpn,
@@ -585,6 +589,7 @@ module nv_pkt_gen_frame
       .rst_n      (rst_n),
       .start_valid(pkt_start),
       .start_qpn  (next_pkt.qpn),
+      .start_kind (next_pkt.kind),
       .beat_valid (out_push),
       .beat_ready (en),
       .beat       (out_in),
@@ -597,6 +602,8 @@ module nv_pkt_gen_frame
       .tx_tlast   (tx_tlast),
       .stream_held(stream_held),
       .stream_qpn (stream_qpn),
+      .held_qpn   (held_qpn),
+      .held_frame (held_frame),
       .frame_drop (frame_drop),
       .cnt_data   (cnt_data),
       .cnt_retx   (cnt_retx),
@@ -625,6 +632,9 @@ module nv_pkt_gen_frame
   assert property (@(posedge clk) disable iff (!rst_n) data_skip |-> !em_holds_data_free);
   a_header_bytes :
   assert property (@(posedge clk) DATA_HDR_END <= ACK_FRAME_BYTES);
+  a_held_emitter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    em_active && (em.kind == PK_DATA) && (em.qpn == held_qpn) |-> held_frame);
   a_beats_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     em_active |-> (em.beats != '0) && (32'(em.beats) <= CHUNK_LINES_MAX));

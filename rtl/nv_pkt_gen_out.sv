@@ -7,8 +7,9 @@ module nv_pkt_gen_out
     input logic rst_n,
 
     // Frames taken by the emitter, in order
-    input logic start_valid,
-    input qpn_t start_qpn,
+    input logic        start_valid,
+    input qpn_t        start_qpn,
+    input nv_pg_kind_e start_kind,
 
     // Beats from the framer
     input  logic        beat_valid,
@@ -29,6 +30,10 @@ module nv_pkt_gen_out
     // Frame whose first beat is offered or whose last beat is not yet taken, one cycle late
     output logic stream_held,
     output qpn_t stream_qpn,
+
+    // New-data frame of held_qpn taken and its last beat not yet taken
+    input  qpn_t held_qpn,
+    output logic held_frame,
 
     // Frame events
     output logic frame_drop,  // first beat dropped
@@ -155,7 +160,69 @@ module nv_pkt_gen_out
     stream_qpn <= sending ? sending_qpn : frame_qpn;
   end
 
+  // FRAMES NOT YET FINISHED
+  // One entry a frame from its take until its last beat is taken or dropped, marked for the held
+  // read when it carries new data. A chunk's ID is freed when its last beat leaves the emitter,
+  // so from then on the held read relies on this entry.
+  localparam int unsigned OPEN_AW = $clog2(FRAME_DEPTH);
+
+  qpn_t                   open_qpn   [FRAME_DEPTH];
+  logic [FRAME_DEPTH-1:0] open_held;
+  logic [    OPEN_AW-1:0] open_wr;
+  logic [    OPEN_AW-1:0] open_rd;
+  logic [      OPEN_AW:0] open_count;
+  logic                   open_end;
+  logic [FRAME_DEPTH-1:0] open_match;
+
+  assign open_end = out_valid && out_ready && out_head.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_wr    <= '0;
+      open_rd    <= '0;
+      open_count <= '0;
+      open_held  <= '0;
+    end else begin
+      open_wr    <= open_wr + OPEN_AW'(start_valid);
+      open_rd    <= open_rd + OPEN_AW'(open_end);
+      open_count <= open_count + (OPEN_AW + 1)'(start_valid) - (OPEN_AW + 1)'(open_end);
+      if (open_end) begin
+        open_held[open_rd] <= 1'b0;
+      end
+      if (start_valid) begin
+        open_held[open_wr] <= (start_kind == PK_DATA);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_valid) begin
+      open_qpn[open_wr] <= start_qpn;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < FRAME_DEPTH; entry++) begin
+      open_match[entry] = open_held[entry] && (open_qpn[entry] == held_qpn);
+    end
+  end
+
+  assign held_frame = (open_match != '0);
+
 `ifndef SYNTHESIS
+  qpn_t head_qpn;
+
+  assign head_qpn = out_head.first ? frame_qpn : sending_qpn;
+
+  a_open_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_valid |-> (open_count < (OPEN_AW + 1)'(FRAME_DEPTH)));
+  a_open_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_first |-> (open_count != '0) && (open_qpn[open_rd] == frame_qpn));
+  a_held_on_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_tvalid && (out_head.kind == PK_DATA) && (head_qpn == held_qpn) |-> held_frame);
   a_frame_room :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> frame_in_ready);
   a_frame_known :

@@ -40,8 +40,9 @@ module nv_pkt_gen_read
     output logic         flush_done_valid,
     output qpn_t         flush_done_qpn,
 
-    // Returned new-data chunks of one QP not yet sent, answered one cycle later
+    // Returned new data of one QP not yet sent, answered one cycle later
     input  qpn_t held_qpn,
+    input  logic held_frame,
     output logic held,
 
     // AXI read channels
@@ -349,10 +350,11 @@ module nv_pkt_gen_read
   assign fence_done = (id_fenced == '0);
 
   // NEW DATA HELD FOR ONE QP
-  // A chunk counts once its read data has fully returned and until the framer frees its ID,
-  // which is at most the framer's depth in beats before its last beat reaches the TX port.
-  // A chunk still being read is left out, so that a QP reaches its retry limit while its reads
-  // are in flight. Resends are left out because they go ahead of new data.
+  // A chunk counts once its read data has fully returned. When the framer frees its ID at the
+  // last beat of its last packet, that packet's frame counts in its place until the last beat is
+  // taken at the TX port. A chunk still being read is left out, so that a QP reaches its retry
+  // limit while its reads are in flight. Resends are left out, so that the retry limit still
+  // ends a recovery whose resends cannot leave, as under a MAC pause.
   logic [NDATA-1:0] held_match;
 
   always_comb begin
@@ -365,7 +367,7 @@ module nv_pkt_gen_read
     if (!rst_n) begin
       held <= 1'b0;
     end else begin
-      held <= (held_match != '0);
+      held <= (held_match != '0) || held_frame;
     end
   end
 

@@ -964,6 +964,134 @@ module tb_pktgen;
     end
   end
 
+  // HELD THROUGH A PAUSE
+  // While held_probe is set, held_qpn names probe_idx every cycle. The model window opens two
+  // cycles after the last read beat of the round returns (staging write, then the chunk's done
+  // flag) and closes after the cycle in which the last beat of the target frame is taken. held,
+  // one cycle late, must be set in the window of a new-data frame and clear in that of a resend,
+  // and clear for HELD_QUIET cycles after either. Positions of the target's last beat under the
+  // pause are counted from the framer's signals.
+  localparam int HELD_QUIET = 20;
+
+  typedef enum int {
+    POS_STAGED,
+    POS_FRAMER,
+    POS_BUFFER,
+    POS_STREAM,
+    POS_COUNT
+  } held_pos_e;
+
+  bit          held_probe = 1'b0;
+  int          probe_idx;
+  bit          probe_armed = 1'b0;
+  bit          probe_retx;
+  int unsigned probe_psn;
+  int          probe_reads;  // read bursts of the round
+  int          probe_returned;
+  longint      probe_open = -1;  // first cycle of the window, -1 before the last read returns
+  longint      probe_closed = -1;  // cycle in which the target's last beat was taken
+  int          probe_stage;  // place of the target's last beat: staged, framer, buffer
+  bit          probe_want_prev = 1'b0;
+  bit          probe_quiet_prev = 1'b0;
+  bit          probe_mid = 1'b0;  // a frame's first beat was taken and its last was not
+  bit          probe_mid_target;
+  longint      probe_checked = 0;
+  longint      probe_quiet_checked = 0;
+  longint      probe_misses = 0;
+  longint      probe_pos[2][POS_COUNT];
+
+  function automatic bit probe_match(input int unsigned qpn, input int unsigned psn);
+    return (qpn == q_qpn[probe_idx]) && (psn == probe_psn);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && held_probe) begin
+      bit          window;
+      bit          want;
+      bit          quiet;
+      bit          head_target;
+      bit          paused;
+      int unsigned kind;
+      held_qpn <= qpn_t'(q_qpn[probe_idx]);
+
+      // Answer to the query of the previous cycle
+      if (probe_want_prev) begin
+        probe_checked++;
+        if (!held) begin
+          probe_misses++;
+          if (probe_misses <= 5) begin
+            $error("held clear for QP %0d with its last frame, PSN %06h, not yet taken",
+                   q_qpn[probe_idx], probe_psn);
+          end
+          errors++;
+        end
+      end
+      if (probe_quiet_prev) begin
+        probe_quiet_checked++;
+        if (held) begin
+          $error("held set for QP %0d with no new data left to send", q_qpn[probe_idx]);
+          errors++;
+        end
+      end
+
+      // Model state of this cycle
+      if (probe_armed && (probe_open < 0) && r_valid && r.last) begin
+        probe_returned++;
+        if (probe_returned == probe_reads) probe_open = cycle + 2;
+      end
+      window = probe_armed && (probe_open >= 0) && (cycle >= probe_open) && (probe_closed < 0);
+      want = window && !probe_retx;
+      quiet = (window && probe_retx) ||
+          ((probe_closed >= 0) && (cycle > probe_closed) && (cycle <= probe_closed + HELD_QUIET));
+
+      head_target = 1'b0;
+      if (tx_tvalid) begin
+        head_target = probe_mid ? probe_mid_target :
+            probe_match({tx_tdata[8*34+:8], tx_tdata[8*35+:8]} - 16'hC000,
+                        {tx_tdata[8*47+:8], tx_tdata[8*48+:8], tx_tdata[8*49+:8]});
+      end
+
+      // Place of the target's last beat in a paused cycle
+      paused = window && tx_pause && !tx_tready;
+      kind   = int'(probe_retx);
+      if (paused) begin
+        if (tx_tvalid && tx_tlast && head_target) probe_pos[kind][POS_STREAM]++;
+        else if (probe_stage == POS_BUFFER) probe_pos[kind][POS_BUFFER]++;
+        else if (probe_stage == POS_FRAMER) probe_pos[kind][POS_FRAMER]++;
+        else probe_pos[kind][POS_STAGED]++;
+      end
+      if (probe_armed && dut.u_frame.en && dut.u_frame.f0_last &&
+          (dut.u_frame.em.kind == (probe_retx ? nv_pkt_gen_pkg::PK_RETX : nv_pkt_gen_pkg::PK_DATA)) &&
+          probe_match(int'(dut.u_frame.em.qpn), int'(dut.u_frame.em.psn))) begin
+        probe_stage = POS_FRAMER;
+      end
+      if (probe_armed && dut.u_frame.out_push && dut.u_frame.f3.last &&
+          (dut.u_frame.f3_hdr.kind != nv_pkt_gen_pkg::PK_ACK) &&
+          probe_match(int'(dut.u_frame.f3_hdr.qpn), int'(dut.u_frame.f3_hdr.psn))) begin
+        probe_stage = POS_BUFFER;
+      end
+
+      // Beats taken
+      if (tx_tvalid && tx_tready) begin
+        if (tx_tlast) begin
+          if (probe_armed && head_target && (probe_open >= 0) && (probe_closed < 0)) begin
+            probe_closed = cycle;
+          end
+          probe_mid = 1'b0;
+        end else if (!probe_mid) begin
+          probe_mid        = 1'b1;
+          probe_mid_target = head_target;
+        end
+      end
+      probe_want_prev  = want;
+      probe_quiet_prev = quiet;
+    end else begin
+      probe_want_prev  = 1'b0;
+      probe_quiet_prev = 1'b0;
+      probe_mid        = 1'b0;
+    end
+  end
+
   // ACTIVITY OF THE RANDOM PHASE, for the log
   longint st_split = 0;
   longint st_zero = 0;
@@ -1121,7 +1249,7 @@ module tb_pktgen;
       txn_pending = txn_asked;
       txn_asked   = 1'b0;
       txn_rd_valid <= 1'b0;
-      if (!txn_pending && ($urandom_range(0, 19) == 0)) begin
+      if (!txn_pending && !held_probe && ($urandom_range(0, 19) == 0)) begin
         int idx;
         idx = $urandom_range(0, MAXQ - 1);
         if (q_used[idx] && q_open[idx] && !q_flushing[idx] && (items_done > q_open_ticket[idx]) &&
@@ -1563,6 +1691,114 @@ module tb_pktgen;
     close_qp(b_idx);
   endtask
 
+  // A MAC pause that meets a QP's last frame: held must stay set until the frame's last beat is
+  // taken, wherever the pause finds it. One round is a message of two packets (the second of
+  // last_len bytes), or with retx set a resend of a one-packet message of last_len bytes, which
+  // held leaves out. The pause starts delay cycles after the round's last read beat returns, for
+  // every delay until one finds the frame already gone.
+  localparam int PROBE_PAUSE = 60;
+
+  task automatic held_round(input int idx, input bit retx, input int unsigned last_len,
+                            input int delay, input logic [63:0] addr, output bit gone);
+    longint start;
+    int unsigned psn;
+    probe_retx     = retx;
+    probe_returned = 0;
+    probe_open     = -1;
+    probe_closed   = -1;
+    probe_stage    = POS_STAGED;
+    if (retx) begin
+      post(idx, last_len, addr);
+      psn   = q_una[idx];
+      start = cycle;
+      while ((q_next_new[idx] != q_snd_end[idx]) && (cycle - start < 5000)) @(posedge clk);
+      idle(10);
+      probe_psn   = psn;
+      probe_reads = 1;
+      probe_armed = 1'b1;
+      update(idx, psn, psn, 64'd1);
+    end else begin
+      probe_psn   = padd(q_snd_end[idx], 1);
+      probe_reads = 2;
+      probe_armed = 1'b1;
+      post(idx, 4096 + last_len, addr);
+    end
+    start = cycle;
+    while ((probe_open < 0) && (cycle - start < 5000)) @(posedge clk);
+    if (probe_open < 0) begin
+      $error("reads of QP %0d did not return", q_qpn[idx]);
+      errors++;
+    end
+    while (cycle < probe_open - 2 + delay) @(posedge clk);
+    gone = (probe_closed >= 0);
+    tx_pause = 1'b1;
+    idle(PROBE_PAUSE);
+    tx_pause = 1'b0;
+    start = cycle;
+    while ((probe_closed < 0) && (cycle - start < 5000)) @(posedge clk);
+    if (probe_closed < 0) begin
+      $error("frame of QP %0d PSN %06h not taken after the pause", q_qpn[idx], probe_psn);
+      errors++;
+    end
+    idle(HELD_QUIET + 5);
+    probe_armed = 1'b0;
+    if (q_pending[idx] != 0) begin
+      $error("%0d resends of QP %0d not sent", q_pending[idx], q_qpn[idx]);
+      errors++;
+    end
+    update(idx, q_snd_end[idx], q_snd_end[idx], '0);
+    idle(5);
+  endtask
+
+  task automatic phase_held_pause(input int idx);
+    int unsigned lens[3] = '{1, 1000, 4096};
+    int          rounds;
+    lat_min    = 24;
+    lat_max    = 24;
+    ar_pct     = 100;
+    r_pct      = 100;
+    tready_pct = 100;
+    close_qp(idx);
+    open_qp(idx, $urandom() & PSN_MASK, 12);
+    probe_idx = idx;
+    foreach (probe_pos[kind, pos]) probe_pos[kind][pos] = 0;
+    held_probe = 1'b1;
+    idle(4);
+    rounds = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      foreach (lens[i]) begin
+        for (int delay = 0; delay < 200; delay++) begin
+          bit gone;
+          held_round(idx, mode == 1, lens[i], delay,
+                     (64'(idx + 1) << 36) + 64'(rounds) * 64'h1_0000, gone);
+          rounds++;
+          if (gone) break;
+        end
+      end
+    end
+    held_probe = 1'b0;
+    $display("held through a pause: %0d rounds, %0d cycles checked held (%0d found clear), %0d checked clear",
+             rounds, probe_checked, probe_misses, probe_quiet_checked);
+    for (int kind = 0; kind < 2; kind++) begin
+      $display("  %s frame's last beat under the pause: %0d cycles staged, %0d in the framer, %0d in the output buffer, %0d on the stream",
+               (kind == 1) ? "resend" : "new-data", probe_pos[kind][POS_STAGED],
+               probe_pos[kind][POS_FRAMER], probe_pos[kind][POS_BUFFER],
+               probe_pos[kind][POS_STREAM]);
+      for (int pos = POS_FRAMER; pos < POS_COUNT; pos++) begin
+        if (probe_pos[kind][pos] == 0) begin
+          $error("no pause found a %s frame's last beat at position %s",
+                 (kind == 1) ? "resend" : "new-data", held_pos_e'(pos).name());
+          errors++;
+        end
+      end
+    end
+    if ((probe_checked == 0) || (probe_quiet_checked == 0)) begin
+      $error("held probe checked nothing");
+      errors++;
+    end
+    close_qp(idx);
+  endtask
+
   // Two UPDATEs of one QP taken one or two cycles apart. The second keeps the resends the
   // first left pending at their PSNs only with the first's una, forwarded from T2 or from its
   // write a cycle earlier.
@@ -1923,6 +2159,7 @@ module tb_pktgen;
     phase_flush_held(HOLD_STARTED);
     phase_flush_held(HOLD_ACK);
     phase_flush_held(HOLD_OTHER);
+    phase_held_pause(4);
     phase_una_forward(14, 15, 1);
     phase_una_forward(14, 15, 2);
     phase_retx_latency();

@@ -304,8 +304,8 @@ events that can be between the scheduler's dispatch and S4. The pipeline
 never stalls. The generator's tx_next read (``txn_rd_*``) is issued in S1
 for every event and answered one cycle later. Its held read is issued in S3
 with the QP there (``held_qpn``) and answered one cycle later in S4
-(``held``), which is set while the generator holds returned new data of the
-QP that has not been sent. Both ends of the held read are registers.
+(``held``), which is set while returned new data of the QP has not yet left
+the generator's transmit port. Both ends of the held read are registers.
 
 The context holds the fields below. Send state is in PSNs, message numbers
 (``msn``, on the wire) and SQ indices (``sq``).
@@ -447,7 +447,10 @@ current one:
   lost. A timeout that S2 lets act is turned back into a restart in S4
   when ``held`` is set: the timer restarts with the old rto, tx_quiet is
   cleared, no instruction or completion is pushed, and retries, stalls and
-  the recovery state keep their values.
+  the recovery state keep their values. ``held`` stays set until the last
+  beat of the QP's last new-data frame is taken, so such a frame stalled by
+  a MAC pause (``tx_tready`` low) keeps the timeout from acting for as long
+  as the pause lasts.
 - Otherwise, with packets in flight, tx_quiet is set, retries and stalls
   count one, rto doubles (at most 32,767 ticks), a new round opens, burst
   recovery opens at tx_next, and the timer restarts. The resend is snd_una
@@ -547,14 +550,19 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
 - ``fence_req`` and ``fence_done`` as in placement, for payload reads.
 - A read with an error response reports ``dma_err`` for its QP and the packet
   is not sent. Such packets do not count in TX_NOT_READY.
-- The held read answers ``held`` for a QP with a new-data chunk whose read
-  data has fully returned and whose read ID the framer has not yet released
-  at the last beat of its last packet. That beat is then at most five beats
-  from the TX port (the framer's three stages and its output buffer). A
-  chunk whose read is still outstanding is left out, because a read at host
+- The held read answers ``held`` for a QP from the cycle a new-data chunk
+  of the QP has all its read data until the last beat of the chunk's last
+  frame is taken at the transmit port (``tx_tvalid``, ``tx_tready`` and
+  ``tx_tlast`` high). This covers the chunk in staging and its frames in
+  the framer's stages, in its output buffer and on the stream under a MAC
+  pause. Once the framer frees the chunk's read ID at its last beat, the
+  output stage holds one entry for each frame until its last beat is taken
+  or dropped, and the held read compares these with the QP too. A chunk
+  whose read is still outstanding is left out, because a read at host
   latency is not a packet waiting behind other QPs' traffic, and a QP must
-  reach its retry limit while its reads are in flight. Resend chunks are
-  left out too, because they go ahead of new data.
+  reach its retry limit while its reads are in flight. Resends are left out
+  too. A resend follows a loss, and the retry limit must still end a
+  recovery whose resends cannot leave, as under a long MAC pause.
 
 The generator learns that a QP has left ready only from GI_FLUSH, for every
 cause. On a retry limit the pipeline requests CR_FATAL, on an error the host

@@ -37,6 +37,7 @@ module nv_pipeline
     output logic        cq_req_valid,
     input  logic        cq_req_ready,
     output cq_req_t     cq_req,
+    input  logic        confirm_done,
     output nv_cnt_vec_t cnt_inc
 );
 
@@ -197,6 +198,7 @@ module nv_pipeline
   logic     gi_push;
   logic     tc_push;
   logic     cr_push;
+  logic     confirm;
   instr_t   gi_entry;
   tmr_cmd_t tc_entry;
   cq_req_t  cr_entry;
@@ -204,10 +206,11 @@ module nv_pipeline
   assign gi_push = s4_valid && !withhold && (s4.gi.valid || (s4.gi.on_resend && resend_any));
   assign tc_push = s4_valid && s4.tc.valid;
   assign cr_push = s4_valid && s4.cr.valid && !withhold;
+  assign confirm = cr_push && (s4.cr.kind == CR_SEND_DONE);
 
   always_comb begin
     gi_entry             = '0;
-    gi_entry.op          = s4.gi.op;
+    gi_entry.op          = confirm ? GI_CONFIRM : s4.gi.op;
     gi_entry.qpn         = s4.qpn;
     gi_entry.psn_a       = s4.gi.psn_a;
     gi_entry.psn_b       = (s4.gi.op == GI_ACK) ? s4.ctx.rcv_high : s4.ctx.snd_nxt;
@@ -269,6 +272,10 @@ module nv_pipeline
       .count    (tc_count)
   );
 
+  logic    cr_out_valid;
+  logic    cr_out_ready;
+  cq_req_t cr_out;
+
   nv_fifo #(
       .T    (cq_req_t),
       .DEPTH(FIFO_DEPTH)
@@ -278,11 +285,35 @@ module nv_pipeline
       .in_valid (cr_push),
       .in_ready (cr_in_ready),
       .in_data  (cr_entry),
-      .out_valid(cq_req_valid),
-      .out_ready(cq_req_ready),
-      .out_data (cq_req),
+      .out_valid(cr_out_valid),
+      .out_ready(cr_out_ready),
+      .out_data (cr_out),
       .count    (cr_count)
   );
+
+  // SEND-DONE RELEASE
+  // A send-done leaves only with a confirm_done of the generator, which answers each
+  // GI_CONFIRM in order once no resend read of that QP issued before it is still
+  // outstanding. Each send-done has its own GI_CONFIRM, so a count is enough.
+  logic [FIFO_CW-1:0] confirm_credit;
+  logic               send_done_head;
+  logic               send_done_take;
+  logic               cr_release;
+
+  assign send_done_head = cr_out_valid && (cr_out.kind == CR_SEND_DONE);
+  assign cr_release     = !send_done_head || (confirm_credit != '0);
+  assign cq_req_valid   = cr_out_valid && cr_release;
+  assign cr_out_ready   = cq_req_ready && cr_release;
+  assign cq_req         = cr_out;
+  assign send_done_take = send_done_head && cq_req_valid && cq_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirm_credit <= '0;
+    end else begin
+      confirm_credit <= confirm_credit + FIFO_CW'(confirm_done) - FIFO_CW'(send_done_take);
+    end
+  end
 
   // DISPATCH PERMISSION
   localparam logic [FIFO_CW-1:0] COUNT_LIMIT = FIFO_CW'(FIFO_DEPTH - DISP_SLACK);
@@ -358,6 +389,14 @@ module nv_pipeline
   a_start_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
     tc_push && tc_entry.op == TC_START |-> tc_entry.delay != '0);
+  a_confirm_with_send_done :
+  assert property (@(posedge clk) disable iff (!rst_n) confirm |-> gi_push);
+  // A credit stands for a send-done that is already in the FIFO.
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) confirm_credit <= cr_count);
+  a_send_done_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_req_valid && (cq_req.kind == CR_SEND_DONE) |-> confirm_credit != '0);
   a_round_from_resend :
   assert property (@(posedge clk) disable iff (!rst_n) s4_valid && resend_any |-> gi_push);
 `endif

@@ -302,6 +302,11 @@ module nv_pipeline_s2
               next.cr.valid       = 1'b1;
               next.cr.kind        = CR_SEND_DONE;
               next.cr.lenerr_mask = post_slot_bit;
+              // Every send-done goes with a confirmation through the generator, so that the
+              // generator's answers stay in the order of the send-dones.
+              next.gi.valid       = 1'b1;
+              next.gi.op          = GI_UPDATE;
+              next.gi.psn_a       = ctx.snd_una;
             end else begin
               next.ctx.lenerr = ctx.lenerr | post_slot_bit;
             end
@@ -345,7 +350,7 @@ module nv_pipeline_s2
             next.walk            = conf_moved;
             next.cr.valid        = conf_moved;
             next.cr.kind         = CR_SEND_DONE;
-            next.gi.valid        = ack_moved || (ack_limit != ctx.snd_nxt);
+            next.gi.valid        = ack_moved || (ack_limit != ctx.snd_nxt) || conf_moved;
             next.gi.on_resend    = 1'b1;
             next.gi.op           = GI_UPDATE;
             next.gi.psn_a        = rx_ack.cum_psn;

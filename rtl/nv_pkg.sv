@@ -215,7 +215,8 @@ package nv_pkg;
     GI_UPDATE = 3'd2,  // tx_limit = psn_b, snd_una copy = psn_c, merge mask at base psn_a
     GI_PROBE = 3'd3,   // resend psn_a even below the snd_una copy
     GI_ACK = 3'd4,     // ACK frame: cumulative psn_a, highest received psn_b, SACK mask, count msn
-    GI_FLUSH = 3'd5    // stop the QP's new data and resends, then report flush_done
+    GI_FLUSH = 3'd5,   // stop the QP's new data and resends, then report flush_done
+    GI_CONFIRM = 3'd6  // GI_UPDATE that also confirms messages, answered by confirm_done
   } nv_gen_op_e;
 
   typedef struct packed {

@@ -9,7 +9,8 @@ module nv_pkt_gen
     parameter type tmpl_wr_t = nv_tmpl_wr_t,
     parameter type ar_t = nv_axi_a_t,
     parameter type r_t = nv_axi_r_t,
-    parameter type dma_err_t = nv_dma_err_t
+    parameter type dma_err_t = nv_dma_err_t,
+    parameter int unsigned CONFIRM_DEPTH = 16
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -54,6 +55,7 @@ module nv_pkt_gen
     // Lifecycle
     output logic     flush_done_valid,
     output qpn_t     flush_done_qpn,
+    output logic     confirm_done,
     output logic     dma_err_valid,
     output dma_err_t dma_err,
     input  logic     fence_req,
@@ -87,6 +89,8 @@ module nv_pkt_gen
   stg_addr_t                     commit_line;
   logic                          flush_mark_valid;
   qpn_t                          flush_mark_qpn;
+  logic                          confirm_mark_valid;
+  qpn_t                          confirm_mark_qpn;
   logic                          retx_dropped;
 
   // TABLE TO LOCATE
@@ -135,49 +139,51 @@ module nv_pkt_gen
       .CFG    (CFG),
       .instr_t(instr_t)
   ) u_table (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_done        (init_done),
-      .instr_valid      (instr_valid),
-      .instr_ready      (instr_ready),
-      .instr            (instr),
-      .ack_push_valid   (ack_push_valid),
-      .ack_push_ready   (ack_push_ready),
-      .ack_push         (ack_push),
-      .txn_rd_valid     (txn_rd_valid),
-      .txn_rd_qpn       (txn_rd_qpn),
-      .txn_rd_psn       (txn_rd_psn),
-      .pool_ok          (pool_ok),
-      .pool_id          (pool_id),
-      .retx_avail       (retx_avail),
-      .retx_free_first  (retx_free_first),
-      .retx_free_second (retx_free_second),
-      .pop_reserve      (pop_reserve),
-      .pop_id           (pop_id),
-      .retx_reserve_fast(retx_reserve_fast),
-      .retx_fast_slot   (retx_fast_slot),
-      .id_release       (id_release),
-      .id_release_slot  (id_release_slot),
-      .loc_valid        (loc_valid),
-      .loc_qpn          (loc_qpn),
-      .loc_psn          (loc_psn),
-      .loc_lanes        (loc_lanes),
-      .loc_mtu_log      (loc_mtu_log),
-      .loc_data         (loc_data),
-      .loc_tx_limit     (loc_tx_limit),
-      .loc_found        (loc_found),
-      .loc_msn          (loc_msn),
-      .loc_offset       (loc_offset),
-      .loc_msg_len      (loc_msg_len),
-      .loc_addr         (loc_addr),
-      .loc_npkts        (loc_npkts),
-      .loc_split        (loc_split),
-      .loc_bytes        (loc_bytes),
-      .commit_valid     (commit_valid),
-      .commit           (commit),
-      .flush_mark_valid (flush_mark_valid),
-      .flush_mark_qpn   (flush_mark_qpn),
-      .retx_dropped     (retx_dropped)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .instr_valid       (instr_valid),
+      .instr_ready       (instr_ready),
+      .instr             (instr),
+      .ack_push_valid    (ack_push_valid),
+      .ack_push_ready    (ack_push_ready),
+      .ack_push          (ack_push),
+      .txn_rd_valid      (txn_rd_valid),
+      .txn_rd_qpn        (txn_rd_qpn),
+      .txn_rd_psn        (txn_rd_psn),
+      .pool_ok           (pool_ok),
+      .pool_id           (pool_id),
+      .retx_avail        (retx_avail),
+      .retx_free_first   (retx_free_first),
+      .retx_free_second  (retx_free_second),
+      .pop_reserve       (pop_reserve),
+      .pop_id            (pop_id),
+      .retx_reserve_fast (retx_reserve_fast),
+      .retx_fast_slot    (retx_fast_slot),
+      .id_release        (id_release),
+      .id_release_slot   (id_release_slot),
+      .loc_valid         (loc_valid),
+      .loc_qpn           (loc_qpn),
+      .loc_psn           (loc_psn),
+      .loc_lanes         (loc_lanes),
+      .loc_mtu_log       (loc_mtu_log),
+      .loc_data          (loc_data),
+      .loc_tx_limit      (loc_tx_limit),
+      .loc_found         (loc_found),
+      .loc_msn           (loc_msn),
+      .loc_offset        (loc_offset),
+      .loc_msg_len       (loc_msg_len),
+      .loc_addr          (loc_addr),
+      .loc_npkts         (loc_npkts),
+      .loc_split         (loc_split),
+      .loc_bytes         (loc_bytes),
+      .commit_valid      (commit_valid),
+      .commit            (commit),
+      .flush_mark_valid  (flush_mark_valid),
+      .flush_mark_qpn    (flush_mark_qpn),
+      .confirm_mark_valid(confirm_mark_valid),
+      .confirm_mark_qpn  (confirm_mark_qpn),
+      .retx_dropped      (retx_dropped)
   );
 
   nv_pkt_gen_locate #(
@@ -255,6 +261,20 @@ module nv_pkt_gen
       .dma_err          (dma_err),
       .fence_req        (fence_req),
       .fence_done       (fence_done)
+  );
+
+  nv_pkt_gen_done #(
+      .CFG  (CFG),
+      .DEPTH(CONFIRM_DEPTH)
+  ) u_done (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .commit_valid      (commit_valid),
+      .commit            (commit),
+      .chunk_done        (chunk_done),
+      .confirm_mark_valid(confirm_mark_valid),
+      .confirm_mark_qpn  (confirm_mark_qpn),
+      .confirm_done      (confirm_done)
   );
 
   nv_ram_1r1w #(

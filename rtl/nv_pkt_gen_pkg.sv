@@ -37,7 +37,8 @@ package nv_pkt_gen_pkg;
     OPK_PROBE = 3'd3,
     OPK_FLUSH = 3'd4,
     OPK_RETX_TURN = 3'd5,
-    OPK_DATA_TURN = 3'd6
+    OPK_DATA_TURN = 3'd6,
+    OPK_CONFIRM = 3'd7  // OPK_UPDATE that marks a confirmation at T7
   } nv_pg_op_e;
 
   // PER-QP TABLE WORDS

@@ -63,6 +63,8 @@ module nv_pkt_gen_table
     output nv_pg_chunk_t commit,
     output logic         flush_mark_valid,
     output qpn_t         flush_mark_qpn,
+    output logic         confirm_mark_valid,
+    output qpn_t         confirm_mark_qpn,
     output logic         retx_dropped
 );
 
@@ -461,6 +463,16 @@ module nv_pkt_gen_table
         n_ctl.una      = t1.psn_c;
         n_pend.mask    = kept_mask | (f_ctl.enabled ? t1_mask : '0);
       end
+      // A confirmation ends the probe's exemption from the lower bound, because the probe's
+      // message may be among those confirmed.
+      OPK_CONFIRM: begin
+        n_ctl.tx_limit = t1.psn_b;
+        n_ctl.una      = t1.psn_c;
+        n_pend.mask    = kept_mask | (f_ctl.enabled ? t1_mask : '0);
+        if (psn_lt(f_pend.probe_psn, t1.psn_c)) begin
+          n_pend.probe = 1'b0;
+        end
+      end
       OPK_PROBE: begin
         if (f_ctl.enabled) begin
           n_pend.probe     = 1'b1;
@@ -555,7 +567,8 @@ module nv_pkt_gen_table
     if (t2.kind == OPK_RETX_TURN) begin
       t2_pend.on_ring = t2.ctl.enabled && remaining;
       push_retx       = t2_pend.on_ring;
-    end else if (((t2.kind == OPK_POST) || (t2.kind == OPK_UPDATE) || (t2.kind == OPK_PROBE)) &&
+    end else if (((t2.kind == OPK_POST) || (t2.kind == OPK_UPDATE) ||
+                  (t2.kind == OPK_CONFIRM) || (t2.kind == OPK_PROBE)) &&
                  !t2.pend.on_ring && t2.ctl.enabled && remaining) begin
       t2_pend.on_ring = 1'b1;
       push_retx       = 1'b1;
@@ -607,41 +620,43 @@ module nv_pkt_gen_table
   nv_pkt_gen_table_commit #(
       .CFG(CFG)
   ) u_commit (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .t2_valid        (t2_valid),
-      .t2_kind         (t2.kind),
-      .t2_qpn          (t2.qpn),
-      .t2_issue        (t2.data_issue || t2.pick),
-      .t2_retx         (t2.pick),
-      .t2_probe        (t2.pick_probe),
-      .t2_psn          (t2_psn),
-      .t2_ctl          (t2.ctl),
-      .t2_next         (t2.next),
-      .t2_open_psn     (t2.open_psn),
-      .t2_has_id       (t2.has_id),
-      .t2_read_id      (t2.read_id),
-      .loc_found       (loc_found),
-      .loc_msn         (loc_msn),
-      .loc_offset      (loc_offset),
-      .loc_msg_len     (loc_msg_len),
-      .loc_addr        (loc_addr),
-      .loc_npkts       (loc_npkts),
-      .loc_split       (loc_split),
-      .loc_bytes       (loc_bytes),
-      .t7_write        (t7_write),
-      .t7_qpn          (t7_qpn),
-      .t7_next         (t7_next),
-      .data_ring_valid (data_ring_valid),
-      .data_ring_qpn   (data_ring_qpn),
-      .pop_data        (pop_data),
-      .commit_valid    (commit_valid),
-      .commit          (commit),
-      .id_release      (id_release),
-      .id_release_slot (id_release_slot),
-      .flush_mark_valid(flush_mark_valid),
-      .flush_mark_qpn  (flush_mark_qpn),
-      .retx_dropped    (retx_dropped)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .t2_valid          (t2_valid),
+      .t2_kind           (t2.kind),
+      .t2_qpn            (t2.qpn),
+      .t2_issue          (t2.data_issue || t2.pick),
+      .t2_retx           (t2.pick),
+      .t2_probe          (t2.pick_probe),
+      .t2_psn            (t2_psn),
+      .t2_ctl            (t2.ctl),
+      .t2_next           (t2.next),
+      .t2_open_psn       (t2.open_psn),
+      .t2_has_id         (t2.has_id),
+      .t2_read_id        (t2.read_id),
+      .loc_found         (loc_found),
+      .loc_msn           (loc_msn),
+      .loc_offset        (loc_offset),
+      .loc_msg_len       (loc_msg_len),
+      .loc_addr          (loc_addr),
+      .loc_npkts         (loc_npkts),
+      .loc_split         (loc_split),
+      .loc_bytes         (loc_bytes),
+      .t7_write          (t7_write),
+      .t7_qpn            (t7_qpn),
+      .t7_next           (t7_next),
+      .data_ring_valid   (data_ring_valid),
+      .data_ring_qpn     (data_ring_qpn),
+      .pop_data          (pop_data),
+      .commit_valid      (commit_valid),
+      .commit            (commit),
+      .id_release        (id_release),
+      .id_release_slot   (id_release_slot),
+      .flush_mark_valid  (flush_mark_valid),
+      .flush_mark_qpn    (flush_mark_qpn),
+      .confirm_mark_valid(confirm_mark_valid),
+      .confirm_mark_qpn  (confirm_mark_qpn),
+      .retx_dropped      (retx_dropped)
   );
 
 `ifndef SYNTHESIS

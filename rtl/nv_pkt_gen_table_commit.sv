@@ -50,6 +50,8 @@ module nv_pkt_gen_table_commit
     output read_id_t     id_release_slot,
     output logic         flush_mark_valid,
     output qpn_t         flush_mark_qpn,
+    output logic         confirm_mark_valid,
+    output qpn_t         confirm_mark_qpn,
     output logic         retx_dropped
 );
 
@@ -64,7 +66,7 @@ module nv_pkt_gen_table_commit
     qidx_t       qpn;
     logic        issue;     // a chunk is expected from the locate datapath
     logic        retx;
-    logic        probe;
+    logic        probe;     // exempt from the lower bound until a confirmation passes T2
     logic        killed;    // a later OPEN or FLUSH of the QP passed T2
     psn_t        psn;
     nv_pg_ctl_t  ctl;       // una follows later writes
@@ -118,6 +120,9 @@ module nv_pkt_gen_table_commit
         stage[s].ctl.una <= t2_ctl.una;
         if ((t2_kind == OPK_OPEN) || (t2_kind == OPK_FLUSH)) begin
           stage[s].killed <= 1'b1;
+        end
+        if (t2_kind == OPK_CONFIRM) begin
+          stage[s].probe <= 1'b0;
         end
       end
       if (t7_write && (t7_qpn == stage[s-1].qpn)) begin
@@ -196,31 +201,36 @@ module nv_pkt_gen_table_commit
   );
 
   // Chunk lines
-  assign line_sum_low     = {1'b0, loc_addr[LINE_LOG-1:0]} + (LINE_LOG + 1)'(LINE_BYTES - 1);
-  assign line_span        = (PKT_LEN_W + 1)'(loc_bytes) + (PKT_LEN_W + 1)'(line_sum_low);
-  assign lines_total      = (loc_bytes == '0) ? '0 : line_cnt_t'(line_span >> LINE_LOG);
-  assign lines_to_page    = line_cnt_t'(PAGE_LINES) - line_cnt_t'(loc_addr[PAGE_LOG-1:LINE_LOG]);
+  assign line_sum_low       = {1'b0, loc_addr[LINE_LOG-1:0]} + (LINE_LOG + 1)'(LINE_BYTES - 1);
+  assign line_span          = (PKT_LEN_W + 1)'(loc_bytes) + (PKT_LEN_W + 1)'(line_sum_low);
+  assign lines_total        = (loc_bytes == '0) ? '0 : line_cnt_t'(line_span >> LINE_LOG);
+  assign lines_to_page      = line_cnt_t'(PAGE_LINES) - line_cnt_t'(loc_addr[PAGE_LOG-1:LINE_LOG]);
 
-  assign commit_valid     = data_ok || retx_ok;
-  assign commit.retx      = !data_ok;
-  assign commit.id        = s7.read_id;
-  assign commit.qpn       = qpn_t'(s7.qpn);
-  assign commit.psn       = s7.psn;
-  assign commit.msn       = loc_msn;
-  assign commit.offset    = loc_offset;
-  assign commit.msg_len   = loc_msg_len;
-  assign commit.mtu_log   = s7.ctl.mtu_log;
-  assign commit.npkts     = loc_npkts;
-  assign commit.align     = loc_addr[LINE_LOG-1:0];
-  assign commit.line_addr = loc_addr[ADDR_W-1:LINE_LOG];
-  assign commit.split     = loc_split;
-  assign commit.lines1    = loc_split ? lines_to_page : lines_total;
-  assign commit.lines     = lines_total;
+  assign commit_valid       = data_ok || retx_ok;
+  assign commit.retx        = !data_ok;
+  assign commit.id          = s7.read_id;
+  assign commit.qpn         = qpn_t'(s7.qpn);
+  assign commit.psn         = s7.psn;
+  assign commit.msn         = loc_msn;
+  assign commit.offset      = loc_offset;
+  assign commit.msg_len     = loc_msg_len;
+  assign commit.mtu_log     = s7.ctl.mtu_log;
+  assign commit.npkts       = loc_npkts;
+  assign commit.align       = loc_addr[LINE_LOG-1:0];
+  assign commit.line_addr   = loc_addr[ADDR_W-1:LINE_LOG];
+  assign commit.split       = loc_split;
+  assign commit.lines1      = loc_split ? lines_to_page : lines_total;
+  assign commit.lines       = lines_total;
 
-  assign id_release       = s7_valid && s7.has_id && !commit_valid;
-  assign id_release_slot  = s7.read_id;
-  assign flush_mark_valid = s7_valid && (s7.kind == OPK_FLUSH);
-  assign flush_mark_qpn   = qpn_t'(s7.qpn);
+  assign id_release         = s7_valid && s7.has_id && !commit_valid;
+  assign id_release_slot    = s7.read_id;
+  assign flush_mark_valid   = s7_valid && (s7.kind == OPK_FLUSH);
+  assign flush_mark_qpn     = qpn_t'(s7.qpn);
+
+  // Every op of the QP ahead of a confirmation has committed its chunk or given up its ID by
+  // the time the confirmation leaves T7, and every op behind it sees the new bound.
+  assign confirm_mark_valid = s7_valid && (s7.kind == OPK_CONFIRM);
+  assign confirm_mark_qpn   = qpn_t'(s7.qpn);
 
 `ifndef SYNTHESIS
   a_data_lane_found :

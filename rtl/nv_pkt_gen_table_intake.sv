@@ -69,19 +69,20 @@ module nv_pkt_gen_table_intake
     instr_table_op = 1'b1;
     instr_kind     = OPK_OPEN;
     unique case (instr.op)
-      GI_OPEN:   instr_kind = OPK_OPEN;
-      GI_POST:   instr_kind = OPK_POST;
+      GI_OPEN: instr_kind = OPK_OPEN;
+      GI_POST: instr_kind = OPK_POST;
       GI_UPDATE: instr_kind = OPK_UPDATE;
-      GI_PROBE:  instr_kind = OPK_PROBE;
-      GI_FLUSH:  instr_kind = OPK_FLUSH;
-      default:   instr_table_op = 1'b0;
+      GI_CONFIRM: instr_kind = OPK_CONFIRM;
+      GI_PROBE: instr_kind = OPK_PROBE;
+      GI_FLUSH: instr_kind = OPK_FLUSH;
+      default: instr_table_op = 1'b0;
     endcase
   end
 
-  // A resend pop leaves the first free spare to a POST, UPDATE or PROBE at T1, any of which
-  // issues a pending resend of its QP itself, so resends move while instructions fill T0.
-  assign t1_may_fast      = t1_valid &&
-      ((t1_kind == OPK_POST) || (t1_kind == OPK_UPDATE) || (t1_kind == OPK_PROBE));
+  // A resend pop leaves the first free spare to a POST, UPDATE, CONFIRM or PROBE at T1, any of
+  // which issues a pending resend of its QP itself, so resends move while instructions fill T0.
+  assign t1_may_fast      = t1_valid && ((t1_kind == OPK_POST) || (t1_kind == OPK_UPDATE) ||
+      (t1_kind == OPK_CONFIRM) || (t1_kind == OPK_PROBE));
   assign retx_spare_ok = t1_may_fast ? (int'(retx_avail) >= 2) : (int'(retx_avail) >= 1);
   assign retx_pop_allowed = pool_ok || retx_spare_ok;
 

@@ -1,0 +1,139 @@
+// Confirmations answered once the resend reads issued before them have returned
+module nv_pkt_gen_done
+  import nv_pkg::*;
+  import nv_pkt_gen_pkg::*;
+#(
+    parameter nv_cfg_t CFG = NV_CFG_DEFAULT,
+    parameter int unsigned DEPTH = 16,
+    localparam int unsigned NID = CFG.max_reads + CFG.retx_slots
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Committed chunks
+    input logic         commit_valid,
+    // Only the ID, QP, kind and line count of a chunk are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nv_pg_chunk_t commit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Read data fully returned, by read ID
+    input logic [NID-1:0] chunk_done,
+
+    // Confirmation leaving the table pipeline
+    input logic confirm_mark_valid,
+    input qpn_t confirm_mark_qpn,
+
+    output logic confirm_done
+);
+
+  localparam int unsigned ID_IDX_W = $clog2(NID);
+  localparam int unsigned AW = $clog2(DEPTH);
+
+  typedef logic [ID_IDX_W-1:0] idx_t;
+
+  // RESEND READS OUTSTANDING
+  // New-data reads are left out. Their packets have not been sent when they are issued, so
+  // the peer cannot have confirmed their message.
+  logic [NID-1:0] reading;
+  logic [NID-1:0] issued;
+  qpn_t           read_qpn   [NID];
+  logic [NID-1:0] qpn_match;
+  logic [NID-1:0] snapshot;
+  idx_t           commit_idx;
+
+  assign commit_idx = idx_t'(commit.id);
+
+  always_comb begin
+    issued = '0;
+    if (commit_valid && commit.retx && (commit.lines != '0)) begin
+      issued[commit_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading <= '0;
+    end else begin
+      reading <= (reading & ~chunk_done) | issued;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_valid) begin
+      read_qpn[commit_idx] <= commit.qpn;
+    end
+  end
+
+  always_comb begin
+    for (int idx = 0; idx < NID; idx++) begin
+      qpn_match[idx] = (read_qpn[idx] == confirm_mark_qpn);
+    end
+  end
+
+  // A chunk committing in the mark's cycle is the mark's own resend and counts as well.
+  assign snapshot = ((reading & ~chunk_done & qpn_match) |
+                     (commit.qpn == confirm_mark_qpn ? issued : '0));
+
+  // CONFIRMATIONS IN ORDER
+  logic                      entry_valid[DEPTH];
+  logic [DEPTH-1:0][NID-1:0] entry_wait;
+  logic [   AW-1:0]          head;
+  logic [   AW-1:0]          tail;
+  logic                      pop;
+
+  assign pop = entry_valid[head] && (entry_wait[head] == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head         <= '0;
+      tail         <= '0;
+      confirm_done <= 1'b0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        entry_valid[entry] <= 1'b0;
+      end
+    end else begin
+      confirm_done <= pop;
+      if (pop) begin
+        entry_valid[head] <= 1'b0;
+        head              <= head + 1'b1;
+      end
+      if (confirm_mark_valid) begin
+        entry_valid[tail] <= 1'b1;
+        tail              <= tail + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      entry_wait[entry] <= entry_wait[entry] & ~chunk_done;
+    end
+    if (confirm_mark_valid) begin
+      entry_wait[tail] <= snapshot;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_depth_pow2 :
+  assert property (@(posedge clk) disable iff (!rst_n) (2 ** AW) == DEPTH);
+  a_mark_room :
+  assert property (@(posedge clk) disable iff (!rst_n) confirm_mark_valid |-> !entry_valid[tail]);
+  a_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (issued & reading) == '0);
+  a_wait_reading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    entry_valid[head] |-> (entry_wait[head] & ~reading) == '0);
+  // A waiting confirmation only loses IDs, so it is answered only when every resend read of its
+  // QP issued before it has returned.
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_wait_check
+    a_wait_only_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid[entry] && !(pop && (head == AW'(entry))) |=>
+          entry_valid[entry] && ((entry_wait[entry] & ~$past(
+        entry_wait[entry]
+    )) == '0));
+  end
+`endif
+
+endmodule

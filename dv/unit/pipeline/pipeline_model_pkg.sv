@@ -570,6 +570,11 @@ package pipeline_model_pkg;
         default: ;
       endcase
     end
+    // Every send-done goes with a confirmation to the generator.
+    if (o.cr_valid && o.cr.kind == CR_SEND_DONE) begin
+      if (!o.gi_valid) send_update(q, o, 0);
+      o.gi.op = GI_CONFIRM;
+    end
     o.gi.qpn = ev.qpn;
     o.tc.qpn = ev.qpn;
     o.cr.qpn = ev.qpn;

@@ -47,6 +47,7 @@ module tb_pipeline;
   logic          cq_req_valid;
   logic          cq_req_ready;
   nv_cq_req_t    cq_req;
+  logic          confirm_done;
   nv_cnt_vec_t   cnt_inc;
 
   nv_pipeline #(
@@ -76,6 +77,7 @@ module tb_pipeline;
       .cq_req_valid   (cq_req_valid),
       .cq_req_ready   (cq_req_ready),
       .cq_req         (cq_req),
+      .confirm_done   (confirm_done),
       .cnt_inc        (cnt_inc)
   );
 
@@ -128,6 +130,12 @@ module tb_pipeline;
   int                           gi_seen = 0;
   int                           tc_seen = 0;
   int                           cr_seen = 0;
+  int                           confirms_taken = 0;
+  int                           confirms_answered = 0;
+  int                           send_dones = 0;
+  int                           send_done_waits = 0;
+  int                           confirm_due         [     $];
+  int                           answer_cycle        [     $];
   int                           disp_low_cycles = 0;
   int                           same_qp_tight = 0;
   int                           stall_left          [     3];
@@ -150,7 +158,7 @@ module tb_pipeline;
       GI_POST:
       return got.psn_a == exp.psn_a && got.psn_b == exp.psn_b && got.msn == exp.msn &&
           got.slot == exp.slot;
-      GI_UPDATE:
+      GI_UPDATE, GI_CONFIRM:
       return got.psn_a == exp.psn_a && got.psn_b == exp.psn_b && got.psn_c == exp.psn_c &&
           got.mask == exp.mask;
       GI_PROBE: return got.psn_a == exp.psn_a && got.mask == exp.mask;
@@ -527,7 +535,28 @@ module tb_pipeline;
           if (!tc_match(tmr_cmd, x)) fail($sformatf("timer command %p, expected %p", tmr_cmd, x));
         end
       end
+      // Generator stand-in: each GI_CONFIRM is answered in order, 0 to 40 cycles after it is
+      // taken. A send-done must not leave ahead of its answer.
+      if (cq_req_valid && cq_req.kind == CR_SEND_DONE && send_dones >= confirms_answered)
+        fail("send-done offered ahead of its confirmation");
+      confirm_done <= 1'b0;
+      if (gen_instr_valid && gen_instr_ready && gen_instr.op == GI_CONFIRM) begin
+        confirms_taken++;
+        confirm_due.push_back(cycle + $urandom_range(0, 40));
+      end
+      if (confirm_due.size() != 0 && confirm_due[0] <= cycle) begin
+        void'(confirm_due.pop_front());
+        confirm_done <= 1'b1;
+        confirms_answered++;
+        answer_cycle.push_back(cycle);
+      end
       if (cq_req_valid && cq_req_ready) begin
+        // A send-done taken within three cycles of its answer had waited for it.
+        if (cq_req.kind == CR_SEND_DONE) begin
+          send_dones++;
+          if (answer_cycle.size() != 0 && cycle - answer_cycle.pop_front() <= 3)
+            send_done_waits++;
+        end
         cr_seen++;
         if (exp_cr.size() == 0) fail($sformatf("unexpected completion request %p", cq_req));
         else begin
@@ -634,7 +663,8 @@ module tb_pipeline;
   task automatic check_update(input m_out_t o, input psn_t una, input psn_t limit,
                               input sack_t mask, input string what);
     check(
-        o.gi_valid && o.gi.op == GI_UPDATE && o.gi.psn_a == una && o.gi.psn_c == una &&
+        o.gi_valid && (o.gi.op == (o.cr_valid && o.cr.kind == CR_SEND_DONE ? GI_CONFIRM : GI_UPDATE))
+            && o.gi.psn_a == una && o.gi.psn_c == una &&
           o.gi.psn_b == limit && o.gi.mask == mask,
         $sformatf("%s: GI_UPDATE %0d %p", what, o.gi_valid, o.gi));
   endtask
@@ -730,8 +760,8 @@ module tb_pipeline;
     check(o.cr_valid && o.cr.upto_idx == 6 && o.cr.lenerr_mask == 0, "F completes");
     check(o.tc_valid && o.tc.op == TC_CANCEL, "all confirmed cancels the timer");
     send(ev_post(Q, 6, MAX_MSG_LEN + 1), 0, o);
-    check(o.cr_valid && o.cr.upto_idx == 7 && o.cr.lenerr_mask == 16'b100_0000 && !o.gi_valid,
-          "over 16 MB at sq_una completes at once");
+    check(o.cr_valid && o.cr.upto_idx == 7 && o.cr.lenerr_mask == 16'b100_0000 &&
+              o.gi_valid && o.gi.op == GI_CONFIRM, "over 16 MB at sq_una completes at once");
     // Walk across the slot wrap: entries 7 to 18
     for (int i = 7; i < 17; i++) begin
       send(ev_post(Q, idx_t'(i), (i % 3 == 0) ? MAX_MSG_LEN + 1 : 100), 0, o);
@@ -840,8 +870,9 @@ module tb_pipeline;
     check(o.gi_valid && o.gi.op == GI_PROBE && o.gi.psn_a == 24'h7FFFFF, "probe snd_nxt - 1");
     check_start(o, 256, "probe doubles rto");
     send(ev_ack(Q, 24'h800000, 1, 0), 0, o);
-    check(!o.gi_valid && o.cr_valid && o.cr.upto_idx == 1 && o.tc.op == TC_CANCEL,
-          "count-only ACK completes and cancels");
+    check(o.gi_valid && o.gi.op == GI_CONFIRM && o.gi.mask == 0 && o.cr_valid &&
+              o.cr.upto_idx == 1 && o.tc.op == TC_CANCEL,
+          "count-only ACK confirms, completes and cancels");
     drain();
 
     // An ACK that finds every PSN sent begins a quiet period, and resends it draws end it
@@ -1007,6 +1038,7 @@ module tb_pipeline;
     gen_instr_ready = 1;
     tmr_cmd_ready = 1;
     cq_req_ready = 1;
+    confirm_done = 1'b0;
     txn_rd_psn = '0;
     held = 1'b0;
     txn_exp = '0;
@@ -1033,9 +1065,14 @@ module tb_pipeline;
     end
     if (same_qp_tight == 0) fail("no event followed its QP's return by one cycle");
     if (disp_low_cycles == 0) fail("output FIFOs never closed dispatch");
+    if (send_done_waits == 0) fail("no send-done waited for its confirmation");
+    if (send_dones != confirms_taken) begin
+      fail($sformatf("%0d send-dones for %0d confirmations", send_dones, confirms_taken));
+    end
     $display("events %0d instructions %0d timer commands %0d completion requests %0d", events_sent,
              gi_seen, tc_seen, cr_seen);
     $display("dispatch closed %0d cycles, tight returns %0d", disp_low_cycles, same_qp_tight);
+    $display("send-dones %0d, released by their confirmation %0d", send_dones, send_done_waits);
     if (errors == 0) $display("PASS");
     else $fatal(1, "%0d errors", errors);
     $finish;

@@ -76,6 +76,7 @@ module tb_pktgen;
   logic                       tx_tlast;
   logic                       flush_done_valid;
   qpn_t                       flush_done_qpn;
+  logic                       confirm_done;
   logic                       dma_err_valid;
   nv_dma_err_t                dma_err;
   logic                       fence_req;
@@ -117,6 +118,7 @@ module tb_pktgen;
       .tx_tlast        (tx_tlast),
       .flush_done_valid(flush_done_valid),
       .flush_done_qpn  (flush_done_qpn),
+      .confirm_done    (confirm_done),
       .dma_err_valid   (dma_err_valid),
       .dma_err         (dma_err),
       .fence_req       (fence_req),
@@ -1677,6 +1679,155 @@ module tb_pktgen;
     drain(8, 9, 60000);
   endtask
 
+
+  // CONFIRMATION AGAINST RESEND READS
+  // A confirmation of every message of a QP meets a probe of its last PSN, either after the
+  // probe's read has been issued (0 to 40 cycles later) or while the probe is still pending or
+  // in the table pipeline. confirm_done stands for the send-done. When it leaves, no read of
+  // the confirmed buffer may be outstanding, and none may be issued after it.
+  logic   [63:0] watch_lo = '0;
+  logic   [63:0] watch_hi = '0;
+  bit            watch_on = 1'b0;
+  bit            watch_closed = 1'b0;  // confirm_done has left
+  bit            watch_flags       [64][$];
+  int            watch_out = 0;  // reads of the buffer outstanding
+  int            watch_issued = 0;
+  longint        confirms_sent = 0;
+  longint        confirms_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ar_valid && ar_ready) begin
+        bit hit;
+        hit = watch_on && ((64'(ar.addr) + 64'(ar.len + 1) * 128) > watch_lo) &&
+            (64'(ar.addr) < watch_hi);
+        watch_flags[int'(ar.id)].push_back(hit);
+        if (hit) begin
+          watch_out++;
+          watch_issued++;
+          if (watch_closed) begin
+            $error("read of a confirmed buffer at %h issued after its confirm_done", ar.addr);
+            errors++;
+          end
+        end
+      end
+      if (r_valid && r_ready && r.last && (watch_flags[int'(r.id)].size() != 0)) begin
+        if (watch_flags[int'(r.id)].pop_front()) watch_out--;
+      end
+      if (confirm_done) begin
+        confirms_done++;
+        if (confirms_done > confirms_sent) begin
+          $error("confirm_done without a GI_CONFIRM");
+          errors++;
+        end
+        if (watch_on) begin
+          if (watch_out != 0) begin
+            $error("confirm_done with %0d reads of the confirmed buffer outstanding", watch_out);
+            errors++;
+          end
+          watch_closed = 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic phase_confirm_race(input int idx, input int rounds);
+    int races;
+    int early;
+    int probes_sent;
+    int probes_dropped;
+    lat_min        = 300;
+    lat_max        = 500;
+    races          = 0;
+    early          = 0;
+    probes_sent    = 0;
+    probes_dropped = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned   len;
+      int unsigned   psn;
+      logic   [63:0] addr;
+      longint        ticket;
+      longint        start;
+      longint        done_before;
+      nv_gen_instr_t x;
+      bit            after_issue;
+      len  = $urandom_range(1, 4096);
+      addr = 64'h7_0000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4095));
+      open_qp(idx, $urandom() & PSN_MASK, 12);
+      post(idx, len, addr);
+      start = cycle;
+      while ((q_next_new[idx] != q_snd_end[idx]) && (cycle - start < 5000)) @(posedge clk);
+      idle(20);
+
+      // Every PSN acknowledged, the count unchanged
+      update(idx, q_snd_end[idx], q_snd_end[idx], '0);
+      idle(10);
+
+      // Probe of the last PSN, then the confirmation
+      psn              = pdist(q_snd_end[idx], 1);
+      q_probe_out[idx] = 1'b1;
+      q_probe_psn[idx] = psn;
+      resend_exp[rkey(idx, psn)] = 1;
+      q_pending[idx]++;
+      watch_lo     = addr;
+      watch_hi     = addr + 64'(len);
+      watch_out    = 0;
+      watch_issued = 0;
+      watch_closed = 1'b0;
+      watch_on     = 1'b1;
+      x            = blank(GI_PROBE, idx);
+      x.psn_a      = psn_t'(psn);
+      x.mask       = 64'd1;
+      send(x);
+      after_issue = (round % 3 != 0);
+      if (after_issue) begin
+        start = cycle;
+        while ((watch_issued == 0) && (cycle - start < 2000)) @(posedge clk);
+        idle($urandom_range(0, 40));
+      end else begin
+        idle($urandom_range(0, 8));
+      end
+      x       = blank(GI_CONFIRM, idx);
+      x.psn_a = psn_t'(q_una[idx]);
+      x.psn_b = psn_t'(q_limit[idx]);
+      x.psn_c = psn_t'(q_una[idx]);
+      done_before = confirms_done;
+      confirms_sent++;
+      ticket = post_instr(x);
+      wait_item(ticket);
+      if (watch_out != 0) races++;
+      if (watch_issued == 0) early++;
+      start = cycle;
+      while ((confirms_done == done_before) && (cycle - start < 5000)) @(posedge clk);
+      if (confirms_done == done_before) begin
+        $error("no confirm_done for QP %0d within 5000 cycles", q_qpn[idx]);
+        errors++;
+      end
+
+      // A probe not read by now was dropped at issue.
+      idle(1200);
+      if (resend_exp.exists(rkey(idx, psn))) begin
+        resend_exp.delete(rkey(idx, psn));
+        q_pending[idx]--;
+        q_probe_out[idx] = 1'b0;
+        model_drop++;
+        probes_dropped++;
+      end else begin
+        probes_sent++;
+      end
+      watch_on = 1'b0;
+      close_qp(idx);
+    end
+    lat_min = 8;
+    lat_max = 60;
+    $display("confirmation race: %0d rounds, %0d with a probe read outstanding at GI_CONFIRM, %0d with none issued yet, %0d probes sent, %0d dropped",
+             rounds, races, early, probes_sent, probes_dropped);
+    if ((races == 0) || (early == 0)) begin
+      $error("confirmation race not reached both ways");
+      errors++;
+    end
+  endtask
+
   // Wire rate at 1 us read latency with ACKs returned as frames leave
   task automatic phase_throughput(input int idx, input int unsigned mtu_log, input int msgs);
     longint bytes0;
@@ -1926,6 +2077,7 @@ module tb_pktgen;
     phase_una_forward(14, 15, 1);
     phase_una_forward(14, 15, 2);
     phase_retx_latency();
+    phase_confirm_race(12, 24);
     phase_throughput(10, 12, 8);
     phase_throughput(11, 8, 4);
     phase_instr_stream(13, 12);

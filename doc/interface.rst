@@ -599,7 +599,9 @@ Completions are written in work-entry order per queue: sends in SQ order,
 receives in RQ order. Send and receive completions of one QP, and
 completions of different QPs, are in no set order against each other.
 A send completes OK once the peer has confirmed the message past its
-completion point, so its buffer may then be reused.
+completion point and every payload read of its buffer has returned, so its
+buffer may then be reused. No read of the buffer is issued after the
+completion.
 
 QP lifecycle
 ------------

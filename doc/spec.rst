@@ -417,6 +417,13 @@ and CR_SEND_DONE names the new sq_una and the lenerr bits passed (their
 completion status is LENGTH_ERROR, all others OK). lenerr bits passed are
 cleared.
 
+Every CR_SEND_DONE, including that of a lenerr entry completed at its post,
+goes with a GI_CONFIRM to the generator, a GI_UPDATE that also confirms.
+The generator answers each GI_CONFIRM with a ``confirm_done`` pulse, in
+order. A CR_SEND_DONE leaves the completion FIFO only against such an
+answer, counted in a credit register. Other requests wait behind a held
+CR_SEND_DONE in the FIFO.
+
 Timer. The timer runs while any posted message is unconfirmed (msn_una ≠
 msn_next, or a lenerr entry is waiting behind one). It is started with rto
 when it is not running and something becomes unconfirmed, restarted with rto
@@ -509,8 +516,9 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   sends ACKs first, then resends, then new data, each at a packet boundary.
 - PSN to slot: the lane with the nearest valid start at or below the PSN.
   Offset = (PSN − start) << mtu_log. A resend of a PSN outside [snd_una copy,
-  tx_next) is dropped at issue and counted (GI_PROBE is exempt from the
-  lower bound).
+  tx_next) is dropped at issue and counted. GI_PROBE is exempt from the
+  lower bound until a GI_CONFIRM of its QP passes T2, and a GI_CONFIRM clears
+  a pending probe below its snd_una copy.
 - A new-data read fetches up to 4 KB of one message inside one 4 KB page,
   covering as many whole packets as fit. A resend read fetches one packet.
 - Every read has its own ID and a staging slot of 33 lines of 128 bytes. The
@@ -519,7 +527,7 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   when the pool is full, so a resend read can start while new data fills the
   pool. A turn takes its ID in the first stage and gives it back when it has nothing
   to read.
-- A GI_UPDATE, GI_POST or GI_PROBE that finds a resend pending for its QP
+- A GI_UPDATE, GI_CONFIRM, GI_POST or GI_PROBE that finds a resend pending for its QP
   issues the first one itself on a free spare ID, without a turn.
 - Resend reads are requested before new-data reads. Resends leave in the
   order their reads were issued, ahead of new data, and new data leaves in
@@ -544,6 +552,18 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   finished. A first beat already offered stays on the stream until it is
   taken, as AXI4-Stream requires, so the frame at the head of the stream
   still leaves. That is at most one frame of the QP after the stop.
+- A GI_CONFIRM is applied as a GI_UPDATE. When it leaves T7, every resend
+  or probe of the QP ahead of it has committed its chunk or given up its
+  ID, and every one behind it sees the new bounds. ``nv_pkt_gen_done`` then
+  takes a snapshot of the read IDs of the QP whose resend read has not fully
+  returned, including a chunk committing in that cycle. ``confirm_done``
+  follows, in GI_CONFIRM order, once every ID of the snapshot has its data
+  back (the framer may still hold it). New-data reads are not waited for,
+  because their packets have not been sent when they are issued, so the peer
+  cannot have confirmed their message. Confirmations wait in a queue of 16
+  entries, as many as the pipeline's completion FIFO holds. A confirmation
+  held by a read delays the answers behind it, of every QP, by at most that
+  read's wait in the resend read queue and its host latency.
 - ``fence_req`` and ``fence_done`` as in placement, for payload reads.
 - A read with an error response reports ``dma_err`` for its QP and the packet
   is not sent. Such packets do not count in TX_NOT_READY.
@@ -618,7 +638,9 @@ registers, so S1 starts from a register and operations on one QP still
 follow each other in every cycle.
 
 Completions: CR_SEND_DONE completes SQ entries from the QP's send consumer
-up to ``upto_idx``, each with its status, freeing their cache slots.
+up to ``upto_idx``, each with its status, freeing their cache slots. It
+arrives only after the generator has answered its GI_CONFIRM, so no payload
+read of those entries is outstanding.
 ``rcq_req`` completes one RQ entry.
 
 The fetch keeps each entry's wr_id, and a send entry's posted length, in a

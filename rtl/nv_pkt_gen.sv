@@ -91,6 +91,7 @@ module nv_pkt_gen
   qpn_t                          flush_mark_qpn;
   logic                          confirm_mark_valid;
   qpn_t                          confirm_mark_qpn;
+  psn_t                          confirm_mark_una;
   logic                          retx_dropped;
 
   // TABLE TO LOCATE
@@ -183,6 +184,7 @@ module nv_pkt_gen
       .flush_mark_qpn    (flush_mark_qpn),
       .confirm_mark_valid(confirm_mark_valid),
       .confirm_mark_qpn  (confirm_mark_qpn),
+      .confirm_mark_una  (confirm_mark_una),
       .retx_dropped      (retx_dropped)
   );
 
@@ -274,6 +276,7 @@ module nv_pkt_gen
       .chunk_done        (chunk_done),
       .confirm_mark_valid(confirm_mark_valid),
       .confirm_mark_qpn  (confirm_mark_qpn),
+      .confirm_mark_una  (confirm_mark_una),
       .confirm_done      (confirm_done)
   );
 

@@ -12,7 +12,7 @@ module nv_pkt_gen_done
 
     // Committed chunks
     input logic         commit_valid,
-    // Only the ID, QP, kind and line count of a chunk are used here.
+    // Only the ID, QP, PSN, kind and line count of a chunk are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input nv_pg_chunk_t commit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,6 +23,7 @@ module nv_pkt_gen_done
     // Confirmation leaving the table pipeline
     input logic confirm_mark_valid,
     input qpn_t confirm_mark_qpn,
+    input psn_t confirm_mark_una,
 
     output logic confirm_done
 );
@@ -34,10 +35,12 @@ module nv_pkt_gen_done
 
   // RESEND READS OUTSTANDING
   // New-data reads are left out. Their packets have not been sent when they are issued, so
-  // the peer cannot have confirmed their message.
+  // the peer cannot have confirmed their message. A resend at or above the confirmation's una
+  // is left out too, because a confirmed message lies wholly below the cumulative PSN.
   logic [NID-1:0] reading;
   logic [NID-1:0] issued;
   qpn_t           read_qpn   [NID];
+  psn_t           read_psn   [NID];
   logic [NID-1:0] qpn_match;
   logic [NID-1:0] snapshot;
   idx_t           commit_idx;
@@ -62,18 +65,22 @@ module nv_pkt_gen_done
   always_ff @(posedge clk) begin
     if (commit_valid) begin
       read_qpn[commit_idx] <= commit.qpn;
+      read_psn[commit_idx] <= commit.psn;
     end
   end
 
   always_comb begin
     for (int idx = 0; idx < NID; idx++) begin
-      qpn_match[idx] = (read_qpn[idx] == confirm_mark_qpn);
+      qpn_match[idx] = (read_qpn[idx] == confirm_mark_qpn) &&
+          psn_lt(read_psn[idx], confirm_mark_una);
     end
   end
 
   // A chunk committing in the mark's cycle is the mark's own resend and counts as well.
   assign snapshot = ((reading & ~chunk_done & qpn_match) |
-                     (commit.qpn == confirm_mark_qpn ? issued : '0));
+                     ((commit.qpn == confirm_mark_qpn) && psn_lt(
+      commit.psn, confirm_mark_una
+  ) ? issued : '0));
 
   // CONFIRMATIONS IN ORDER
   logic                      entry_valid[DEPTH];

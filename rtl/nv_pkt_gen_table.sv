@@ -65,6 +65,7 @@ module nv_pkt_gen_table
     output qpn_t         flush_mark_qpn,
     output logic         confirm_mark_valid,
     output qpn_t         confirm_mark_qpn,
+    output psn_t         confirm_mark_una,
     output logic         retx_dropped
 );
 
@@ -656,6 +657,7 @@ module nv_pkt_gen_table
       .flush_mark_qpn    (flush_mark_qpn),
       .confirm_mark_valid(confirm_mark_valid),
       .confirm_mark_qpn  (confirm_mark_qpn),
+      .confirm_mark_una  (confirm_mark_una),
       .retx_dropped      (retx_dropped)
   );
 

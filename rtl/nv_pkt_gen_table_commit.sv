@@ -52,6 +52,7 @@ module nv_pkt_gen_table_commit
     output qpn_t         flush_mark_qpn,
     output logic         confirm_mark_valid,
     output qpn_t         confirm_mark_qpn,
+    output psn_t         confirm_mark_una,
     output logic         retx_dropped
 );
 
@@ -231,6 +232,7 @@ module nv_pkt_gen_table_commit
   // the time the confirmation leaves T7, and every op behind it sees the new bound.
   assign confirm_mark_valid = s7_valid && (s7.kind == OPK_CONFIRM);
   assign confirm_mark_qpn   = qpn_t'(s7.qpn);
+  assign confirm_mark_una   = s7.ctl.una;
 
 `ifndef SYNTHESIS
   a_data_lane_found :

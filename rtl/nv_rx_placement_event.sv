@@ -95,8 +95,10 @@ module nv_rx_placement_event
     end
   end
 
-  // A candidate leaving in this cycle has read its count already.
-  assign cand_match = cand_valid && (cand_qpn == cpl_qpn) && !cpl_pop;
+  // Tracking holds its last QPN and count while cpl_valid is low, so the
+  // candidate must match only a valid completion. A candidate leaving in this
+  // cycle has read its count already.
+  assign cand_match = cpl_valid && cand_valid && (cand_qpn == cpl_qpn) && !cpl_pop;
   assign cpl_merge  = cpl_valid && ((|ring_match) || cand_match);
   assign cpl_alloc  = cpl_valid && !(|ring_match) && !cand_match;
 
@@ -167,7 +169,7 @@ module nv_rx_placement_event
     if (cand_take) begin
       cand_qpn  <= ring_qpns[ring_head];
       cand_conf <= (cpl_valid && head_match) ? cpl_conf : ring_confs[ring_head];
-    end else if (cpl_valid && cand_match) begin
+    end else if (cand_match) begin
       cand_conf <= cpl_conf;
     end
   end
@@ -364,6 +366,40 @@ module nv_rx_placement_event
     rx_ev_valid && !rx_ev_ready |=> rx_ev_valid && $stable(
       rx_ev
   ));
+
+  // A count moves with its QP and changes only on a completion of that QP
+  logic cand_cpl;
+  logic [SLOT_IW-1:0] last_tail;
+  msn_t last_head_conf;
+
+  assign cand_cpl = cpl_valid && (cpl_qpn == cand_qpn);
+
+  always_ff @(posedge clk) begin
+    last_tail      <= ring_tail;
+    last_head_conf <= ring_confs[ring_head];
+  end
+
+  a_cand_conf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_valid && !cand_take && !cand_cpl |=> $stable(
+      cand_conf
+  ));
+  a_take_conf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_take && !(cpl_valid && head_match) |=> cand_conf == last_head_conf);
+  a_rotate_conf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_rotate && !cand_cpl |=> ring_confs[last_tail] == $past(
+      cand_conf
+  ));
+
+  for (genvar i = 0; i < CPL_SLOTS; i++) begin : g_ring_conf
+    a_ring_conf_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ring_live[i] && !(cpl_valid && (ring_qpns[i] == cpl_qpn)) |=> $stable(
+        ring_confs[i]
+    ));
+  end
 `endif
 
 endmodule

@@ -151,6 +151,7 @@ module tb_rx_placement;
   bit line_mode = 0;  // all readies high, arrivals at line rate
   bit hot_mode = 0;  // event port throttled, frames made as they are taken
   bit hot_on = 0;  // hot-phase frames are made
+  bit short_on = 0;  // short-message frames are made
   int ev_refused = 0;  // cycles the event port has refused in a row
   int p_aw_ready = 70;
   int p_w_ready = 80;
@@ -160,6 +161,7 @@ module tb_rx_placement;
   int p_beat_valid = 90;
   int b_lat_lo = 1;
   int b_lat_hi = 60;
+  bit b_from_aw = 0;  // response latency counted from the address instead of the last beat
   int err_per_mille = 4;  // SLVERR responses
   int p_fill = 30;  // host posts in a cycle, percent
   bit gen_on = 0;
@@ -220,6 +222,7 @@ module tb_rx_placement;
   longint unsigned slot_addr[NQ][16];
   int unsigned slot_len[NQ][16];
   int q_err_bursts[NQ][$];  // global indices of failed bursts
+  int q_mark_pos[NQ][$];  // bursts issued before each marker of the session
 
   longint unsigned next_buf = 64'h0000_0012_3400_0000;
 
@@ -300,6 +303,7 @@ module tb_rx_placement;
   localparam int PLAN_MIXED = 0;
   localparam int PLAN_LARGE = 1;
   localparam int PLAN_TINY = 2;
+  localparam int PLAN_SHORT = 3;  // mostly empty, the others 1 to 40 bytes
 
   function automatic void plan_session(int q, int unsigned psn, int kind, int messages);
     q_msgs[q].delete();
@@ -309,6 +313,7 @@ module tb_rx_placement;
       msg.start = psn;
       if (kind == PLAN_LARGE) msg.length = 65536;
       else if (kind == PLAN_TINY) msg.length = rnd(1, 2);
+      else if (kind == PLAN_SHORT) msg.length = chance(70) ? 0 : rnd(1, 40);
       else msg.length = pick_length(q);
       msg.npkts = (msg.length == 0) ? 1 : (msg.length + (1 << q_mtu_log[q]) - 1) >> q_mtu_log[q];
       q_msgs[q].push_back(msg);
@@ -431,6 +436,7 @@ module tb_rx_placement;
     q_next_post[q]   = 0;
     q_err_from[q]    = bursts_made;
     q_last_cpl_ev[q] = 0;
+    q_mark_pos[q].delete();
     for (int i = 0; i < 256; i++) q_rel[q][i] = 0;
     for (int s = 0; s < 16; s++) slot_valid[q][s] = 0;
     q_snd_nxt[q]   = psn;
@@ -527,6 +533,7 @@ module tb_rx_placement;
       msg_t mm = q_msgs[q][q_cpl_msn[q]];
       exp_cpl.push_back('{qpn: q, msn: q_cpl_msn[q], bytes: mm.bytes, lenerr: mm.lenerr,
                         burst_pos: bursts_made, err_from: q_err_from[q], made_at: cycle});
+      q_mark_pos[q].push_back(bursts_made);
       cpls_made++;
       q_cpl_msn[q]++;
     end
@@ -581,6 +588,7 @@ module tb_rx_placement;
     longint unsigned addr;
     int              len;
     int              index;
+    int              taken_at;
   } aw_rec_t;
 
   typedef struct {
@@ -614,9 +622,10 @@ module tb_rx_placement;
       if (aw.addr[6:0] != 0) fail("burst address not aligned to 128 bytes");
       if ((aw.addr & 64'hFFF) + (64'(aw.len) + 1) * 128 > 4096)
         fail("burst crosses a 4 KB boundary");
-      r.addr  = aw.addr;
-      r.len   = int'(aw.len);
-      r.index = bursts_seen;
+      r.addr     = aw.addr;
+      r.len      = int'(aw.len);
+      r.index    = bursts_seen;
+      r.taken_at = cycle;
       aw_pending.push_back(r);
       bursts_seen++;
     end
@@ -641,7 +650,8 @@ module tb_rx_placement;
           fail($sformatf("WLAST %0b on beat %0d of %0d", w.last, w_beat, r.len + 1));
         if (w_beat == r.len) begin
           b_rec_t br;
-          longint due = longint'(cycle) + longint'(rnd(b_lat_lo, b_lat_hi));
+          longint due = longint'(b_from_aw ? r.taken_at : cycle) + longint'(rnd(b_lat_lo, b_lat_hi));
+          if (due <= longint'(cycle)) due = longint'(cycle) + 1;
           if (due <= b_last_due) due = b_last_due + 1;
           b_last_due = due;
           br.index   = r.index;
@@ -733,6 +743,7 @@ module tb_rx_placement;
       if (e.session == q_session[q] && int'(d.conf_msn) < q_last_cpl_ev[q])
         fail($sformatf("RX_DATA %0d: confirmed count %0d below the last RX_COMPLETE's %0d",
                        e.seq, d.conf_msn, q_last_cpl_ev[q]));
+      if (e.session == q_session[q]) check_answered(q, int'(d.conf_msn), "RX_DATA");
       q_last_conf[q]         = int'(d.conf_msn);
       q_last_conf_session[q] = e.session;
       q_data_out[q]          = cycle;
@@ -761,6 +772,10 @@ module tb_rx_placement;
              q_last_cpl_ev[q],
              q_cpl_msn[q]
              ));
+      if (q_last_conf_session[q] == q_session[q] && int'(c.conf_msn) < q_last_conf[q])
+        fail($sformatf("RX_COMPLETE QP %0d count %0d below the last RX_DATA's %0d", q, c.conf_msn,
+                       q_last_conf[q]));
+      check_answered(q, int'(c.conf_msn), "RX_COMPLETE");
       q_last_cpl_ev[q] = int'(c.conf_msn);
       for (int i = 0; i < q_hist[q].size(); i++) begin
         if (q_hist[q][i].rcv_nxt == int'(c.rcv_nxt) && q_hist[q][i].sack == c.sack) found = 1;
@@ -787,6 +802,36 @@ module tb_rx_placement;
       fail($sformatf("event kind %0d", rx_ev.ev.kind));
     end
   endtask
+
+  // Messages of the session at their completion point: the marker is made and
+  // every burst issued before it, of any QP, has its response.
+  function automatic int answered_count(int q);
+    int n = 0;
+    while (n < q_mark_pos[q].size() && q_mark_pos[q][n] <= b_given) n++;
+    return n;
+  endfunction
+
+  int bound_checks = 0;  // counts checked while a made marker still waited for a response
+  int bound_tight = 0;  // of those, counts that reached the bound
+
+  function automatic void check_answered(int q, int conf, string kind);
+    int answered = answered_count(q);
+    if (conf > answered)
+      fail($sformatf(
+           "%s QP %0d: confirmed count %0d, but only %0d messages have every write answered (%0d responses to %0d bursts, cycle %0d)",
+           kind,
+           q,
+           conf,
+           answered,
+           b_given,
+           bursts_seen,
+           cycle
+           ));
+    if (answered < q_mark_pos[q].size()) begin
+      bound_checks++;
+      if (conf == answered) bound_tight++;
+    end
+  endfunction
 
   task automatic check_rcq();
     exp_cpl_t   e;
@@ -1117,6 +1162,7 @@ module tb_rx_placement;
           fence_req <= 1'b1;
         if (gen_on && !line_mode && pkt_q.size() < 3) generate_frame();
         if (hot_on && pkt_q.size() < 2) hot_generate();
+        if (short_on && pkt_q.size() < 2) short_generate();
       end
       drive_pkt();
       drive_beat();
@@ -1388,9 +1434,99 @@ module tb_rx_placement;
       fail($sformatf("hot phase: %0d pauses found the hot QP's RX_COMPLETE waiting", pauses_tested));
   endtask
 
+  // SHORT-MESSAGE PHASE
+  // Two QPs take single-packet messages in turn, most of them empty, with
+  // every event and completion request taken at once and write responses 2
+  // to 40 cycles after their address. A frame is made only once its buffer
+  // is in the model, so no packet finds its slot empty. A held RX_COMPLETE
+  // then often goes back to the queue in a cycle with no completion, the last
+  // one offered being of its own QP, while a write of the QP's next message
+  // is still unanswered.
+  localparam int SHORT_FIRST_QP = 26;
+  localparam int SHORT_QPS = 2;
+  localparam int SHORT_MESSAGES = 1500;
+
+  bit short_mode = 0;
+  int short_turn = 0;
+  int short_rotate_idle = 0;  // held RX_COMPLETEs sent back to the queue in a cycle with no completion
+  int short_rotate_own = 0;  // of those, with the last completion offered being of its own QP
+
+  function automatic void short_generate();
+    int q = SHORT_FIRST_QP + short_turn;
+    int m;
+    if (q_snd_nxt[q] == plan_end(q)) begin
+      short_turn = (short_turn + 1) % SHORT_QPS;
+      return;
+    end
+    m = msg_of(q, q_snd_nxt[q]);
+    if (!slot_valid[q][m%16] || slot_tag[q][m%16] != m) return;
+    if (wire_time < real'(cycle)) wire_time = real'(cycle);
+    make_frame(q, q_snd_nxt[q]);
+    q_snd_nxt[q] = psn_add(q_snd_nxt[q], 1);
+    short_turn = (short_turn + 1) % SHORT_QPS;
+  endfunction
+
+  // Counted from the design's own signals, only to show the case was reached
+  always @(posedge clk) begin
+    if (rst_n && short_mode && dut.u_event.cand_rotate && !dut.u_event.cpl_valid) begin
+      short_rotate_idle++;
+      if (dut.u_event.cpl_qpn == dut.u_event.cand_qpn) short_rotate_own++;
+    end
+  end
+
+  task automatic short_phase_run();
+    int target = opens_done + SHORT_QPS;
+    line_mode = 1;
+    b_lat_lo  = 2;
+    b_lat_hi  = 40;
+    b_from_aw = 1;
+    for (int i = 0; i < SHORT_QPS; i++) begin
+      open_reqs.push_back('{q: SHORT_FIRST_QP + i, mtu_log: 8, kind: PLAN_SHORT,
+                            messages: SHORT_MESSAGES});
+    end
+    while (opens_done < target) @(posedge clk);
+    repeat (50) @(posedge clk);
+    bound_checks = 0;
+    bound_tight  = 0;
+    wire_time    = real'(cycle + 2);
+    short_mode   = 1;
+    short_on     = 1;
+    while (q_snd_nxt[SHORT_FIRST_QP] != plan_end(SHORT_FIRST_QP)
+           || q_snd_nxt[SHORT_FIRST_QP+1] != plan_end(SHORT_FIRST_QP + 1))
+      @(posedge clk);
+    short_on = 0;
+    while (!drained()) @(posedge clk);
+    short_mode = 0;
+    b_from_aw  = 0;
+    for (int i = 0; i < SHORT_QPS; i++) begin
+      int q = SHORT_FIRST_QP + i;
+      if (q_cpl_msn[q] != SHORT_MESSAGES || q_last_cpl_ev[q] != SHORT_MESSAGES)
+        fail($sformatf(
+             "short-message phase: QP %0d completed %0d of %0d, last RX_COMPLETE count %0d",
+             q,
+             q_cpl_msn[q],
+             SHORT_MESSAGES,
+             q_last_cpl_ev[q]
+             ));
+    end
+    $display(
+        "tb_rx_placement: short messages: %0d RX_COMPLETEs sent back in a cycle with no completion, %0d of them after one of their own QP",
+        short_rotate_idle, short_rotate_own);
+    $display(
+        "tb_rx_placement: short messages: %0d counts checked while a write was unanswered, %0d of them at the bound",
+        bound_checks, bound_tight);
+    if (short_rotate_idle == 0)
+      fail("short-message phase: no held RX_COMPLETE went back to the queue in a cycle with no completion");
+    if (short_rotate_own == 0)
+      fail("short-message phase: no held RX_COMPLETE went back to the queue after a completion of its QP");
+    if (bound_tight == 0)
+      fail("short-message phase: no confirmed count met the bound of answered writes");
+  endtask
+
   bit run_random = 1;
   bit run_line = 1;
   bit run_hot = 1;
+  bit run_short = 1;
 
   initial begin
     pkt_valid      = 1'b0;
@@ -1427,8 +1563,9 @@ module tb_rx_placement;
     end
     $display("tb_rx_placement: running");
     if ($test$plusargs("LINE_ONLY")) run_random = 0;
-    if ($test$plusargs("RANDOM_ONLY")) {run_line, run_hot} = 2'b00;
-    if ($test$plusargs("HOT_ONLY")) {run_random, run_line} = 2'b00;
+    if ($test$plusargs("RANDOM_ONLY")) {run_line, run_hot, run_short} = 3'b000;
+    if ($test$plusargs("HOT_ONLY")) {run_random, run_line, run_short} = 3'b000;
+    if ($test$plusargs("SHORT_ONLY")) {run_random, run_line, run_hot} = 3'b000;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -1472,6 +1609,8 @@ module tb_rx_placement;
     end
 
     if (run_hot) hot_phase_run();
+
+    if (run_short) short_phase_run();
 
     // FINAL CHECKS
     repeat (20) @(posedge clk);

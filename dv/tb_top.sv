@@ -336,7 +336,7 @@ module tb_top #(
 
   initial begin
     automatic int reset_cycles = 4 + $urandom % 37;
-    automatic nv_tb_completions_pkg::nv_tb_completions tests;
+    automatic nv_tb_confirm_pkg::nv_tb_confirm tests;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     $display("test %s, reset for %0d cycles", test_name, reset_cycles);

@@ -19,6 +19,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_rx_rate.sv` | receive-path rate tests with hand-built data frames at wire rate (64 KB messages at every MTU, minimum-size frames, bursts of one-beat frames), whose sending peer exists in the model only |
 | `nv_tb_hot.sv` | tests of one hot QP (receiving at MTU 256 to 1,024 under loss, reordering and duplicates, sending and receiving at once, beside 63 quiet QPs, and the receive completions of 16 quiet QPs within 2,000 cycles while a hot QP receives at the wire rate) and a check of every ACK frame: cumulative PSN, confirmed count, highest PSN and SACKed PSNs never go back, no SACKed PSN above the highest, and a confirmed message has its last PSN below the cumulative PSN and every payload byte in memory |
 | `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, an engine reset with completion writes open, and a ring stopped by failed rewrites and set up again |
+| `nv_tb_confirm.sv` | two tests of completion timing, and the send guard bound into each memory. `confirm_count_race` gives two QPs of B single-packet messages in turn (three in four empty, the others 1 to 40 bytes, writes answered in 2 to 40 cycles) from a peer in the model only, judges B's ACKs with the ACK check of `nv_tb_hot.sv`, and counts on each QP the ACKs that leave while the next message has arrived with its write unanswered. `send_done_probe_read` sends one message at a time on one QP with reads answered in 300 to 500 cycles and a timeout of 8 to 30 ticks of 16 cycles, holds the ACK that confirms it until a probe's resend read (ID 0x20 or 0x21) is issued with every PSN acknowledged, and lets it reach A 0 to 40 cycles later |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
 | `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
@@ -43,6 +44,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 - Streams: TKEEP rules on TX, `rx_tready` never low once it has risen.
 - Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it.
 - Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts and their sum with `TX_ACK_PKTS` against the link's frames, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made, `HI_CQ_ERROR` against the count the test expects (zero unless a ring went into error), and `TX_NOT_READY` zero unless a QP of the engine was reset or drained.
+- Send buffers in flight: when the completion write that carries an OK send completion has its address accepted, no payload read (IDs 0x00 to 0x21) whose address was accepted and whose last beat was not yet given may cover a line of that send's buffer, and no payload read issued later may cover one. A line that another send entry, not yet completed OK, also covers is not judged, since the read may be that entry's.
 - Ring error: once a rewrite fails, no completion write to that ring may have its address accepted after the error response, until `CQ_CMD` sets the ring up again.
 
 ## Plusargs
@@ -74,6 +76,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+CQ_QPS=`, `+CQ_ROUNDS=` | 64, 4 | QP pairs and rounds of four messages of `cq_rate` |
 | `+HOT_MESSAGES=`, `+HOT_PACE=`, `+HOT_MTU_LOG=` | 32, 1, 8 | 64 KB messages of a hot QP, frames released no faster than 200 Gb/s, hot MTU of `hot_quiet` |
 | `+QUIET_QPS=`, `+QUIET_PER_QP=`, `+QUIET_GAP=` | 63 (16 in `hot_cpl_latency`), 8, 40 | quiet QPs of `hot_quiet` and `hot_cpl_latency`, their messages each and mean cycles between quiet posts in `hot_quiet` |
+| `+PROBE_ROUNDS=` | 8 | messages of `send_done_probe_read`, one at a time (`+RX_MESSAGES=` gives the messages a QP of `confirm_count_race`, 160) |
 | `+VERBOSE=1` | 0 | print every completion |
 
 ## Model choices

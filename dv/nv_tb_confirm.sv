@@ -426,6 +426,9 @@ module nv_tb_send_guard_tap
 
   initial write_listeners.push_back(guard);
 
+  final $display("send guard of engine %0d: %0d OK send completions judged, %0d errors", ENGINE,
+                 guard.completions_judged, guard.violations);
+
   always @(posedge clk)
     if (rst_n) begin
       if (awvalid && awready && awid == 6'h30) guard.completion_address();

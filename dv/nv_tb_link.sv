@@ -55,6 +55,8 @@ package nv_tb_link_pkg;
     int bubble_pct = 0;
     int fault_data_only = 0;
     bit tx_paused;                       // MAC pause: TX ready held low
+    realtime pause_from;                 // timed MAC pause, set from this edge until pause_until
+    realtime pause_until;
     int pcap_fd = 0;
 
     frame_t flight[$];
@@ -335,7 +337,8 @@ module nv_tb_link_path
         for (int i = 0; i < count; i++) current.push_back(tx_tdata[8*i +: 8]);
         if (tx_tlast) link.frame_done(current);
       end
-      tx_tready <= !link.tx_paused && (link.tx_ready_pct >= 100 || int'($urandom % 100) < link.tx_ready_pct);
+      tx_tready <= !link.tx_paused && !($realtime >= link.pause_from && $realtime < link.pause_until) &&
+                   (link.tx_ready_pct >= 100 || int'($urandom % 100) < link.tx_ready_pct);
     end
   end
 

@@ -25,11 +25,19 @@ module tb_top #(
   logic engine_hold  [ENGINES] = '{default: 1'b0};
   logic engine_rst_n [ENGINES];
 
+  // The request is sampled at the falling edge, away from the tests' rising
+  // edge. The reset is applied there and released just after the next rising
+  // edge, as a reset synchronizer would release it.
+  logic hold_sampled [ENGINES] = '{default: 1'b0};
+
   always @(negedge clk)
-    for (int e = 0; e < ENGINES; e++) engine_hold[e] <= nv_tb_errors_pkg::engine_reset_request[e];
+    for (int e = 0; e < ENGINES; e++) hold_sampled[e] <= nv_tb_errors_pkg::engine_reset_request[e];
+
+  always @(posedge clk)
+    for (int e = 0; e < ENGINES; e++) engine_hold[e] <= hold_sampled[e];
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_reset
-    assign engine_rst_n[e] = rst_n && !engine_hold[e];
+    assign engine_rst_n[e] = rst_n && !hold_sampled[e] && !engine_hold[e];
   end
 
   // ENGINE PORTS
@@ -204,7 +212,7 @@ module tb_top #(
       .ENGINE (e)
     ) u_axil (
       .clk            (clk),
-      .rst_n          (engine_rst_n[e]),
+      .rst_n          (engine_rst_n[e] || nv_tb_reset_pause_pkg::register_master_live[e]),
       .awvalid        (axil_awvalid[e]),
       .awready        (axil_awready[e]),
       .awaddr         (axil_awaddr[e]),
@@ -303,6 +311,23 @@ module tb_top #(
     end
   end
 
+  // READIES IN RESET
+  // No port may accept a transfer while rst_n is low. A rising edge counts as
+  // in reset when rst_n is low before it.
+  for (genvar e = 0; e < ENGINES; e++) begin : g_readies
+    bit reported;
+
+    always @(posedge clk) begin
+      automatic logic [5:0] readies = {axil_awready[e], axil_wready[e], axil_arready[e], axi_rready[e],
+                                       axi_bready[e], rx_tready[e]};
+      if (!engine_rst_n[e] && !reported && readies !== 6'b0) begin
+        reported = 1;
+        tb_error($sformatf("engine %0d: ready %b in reset (axil awready, wready, arready, axi rready, bready, rx_tready)",
+                           e, readies));
+      end
+    end
+  end
+
   // TEST CONTROL
   longint unsigned max_cycles = 300000;
   string test_name = "one_message";
@@ -336,7 +361,7 @@ module tb_top #(
 
   initial begin
     automatic int reset_cycles = 4 + $urandom % 37;
-    automatic nv_tb_completions_pkg::nv_tb_completions tests;
+    automatic nv_tb_reset_pause_pkg::nv_tb_reset_pause tests;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     $display("test %s, reset for %0d cycles", test_name, reset_cycles);
@@ -345,7 +370,7 @@ module tb_top #(
     // which a two-state start at 0 would otherwise never see
     #0.5 rst_n = 1'b0;
     repeat (reset_cycles) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
+    rst_n <= 1'b1;
     tests = new();
     tests.run();
     finish_test();

@@ -12,6 +12,7 @@ dv/nv_tb_scale.sv
 dv/nv_tb_rx_rate.sv
 dv/nv_tb_hot.sv
 dv/nv_tb_completions.sv
+dv/nv_tb_reset_pause.sv
 dv/nv_tb_axi_mem.sv
 dv/tb_top.sv
 dv/nv_tb_cover.sv

@@ -10,7 +10,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_model.sv` | reference model: completions, receive buffers, wire check of every frame, and the tap on each memory that rebuilds every burst for the model and hands write bursts to listeners |
 | `nv_tb_axil.sv` | AXI4-Lite master: `reg_write`, `reg_read` with response check |
 | `nv_tb_host.sv` | host operations `qp_open`, `post_send`, `post_recv`, `poll_cq`, `qp_error`, `qp_reset`, `cq_setup` |
-| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, a filter hook with which a test drops, delays or holds chosen frames, and a watch of the first beat of every transmitted frame and the first and last beat of every received one |
+| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, a MAC pause held or timed from one edge, a filter hook with which a test drops, delays or holds chosen frames, and a watch of the first beat of every transmitted frame and the first and last beat of every received one |
 | `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
 | `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, a resend dropped at issue, their link filters, and a monitor of each engine's RX stream and read addresses |
@@ -21,6 +21,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_completions.sv` | completion ring tests with their own poller and the write bursts of the memory tap in `nv_tb_model.sv`, which holds every completion write against the ring sequence and every rewrite of a failed entry against the failed-write rule: wrap on small rings, overrun and return of slots, a failed completion write beat, wr_ids past the work-entry caches, the completion rate, the 16-bit wrap of the producer and work-entry indices, the ring of 2^15 entries filled to overrun, an engine reset with completion writes open, and a ring stopped by failed rewrites and set up again |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
 | `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
+| `nv_tb_reset_pause.sv` | tests of a payload write failure that must give one DMA_ERROR receive completion and FLUSHED for the next entry (`dma_error_once`), a MAC pause of 1,000 cycles that meets a two-packet message's second frame at every offset from 4 cycles before its first offer to 15 after, three times each, with a retry limit of 0 (`tx_pause_last_frame`), and a register read of ID or write of TIMER_DIV offered from the first cycle of a reset of 3 to 12 cycles and answered after it (`reset_access_held`) |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |
@@ -41,7 +42,8 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 - Wire: every frame's Ethernet, IPv4 and UDP fields, checksum, ports, destination QPN, PSN, opcode, offset, payload length and payload bytes (while the send is pending).
 - AXI: burst size, type, alignment, length and 4 KB rule, ID map, WLAST, full middle strobes, RREADY and BREADY high when data is offered.
 - Streams: TKEEP rules on TX, `rx_tready` never low once it has risen.
-- Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it.
+- Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it. `rst_n` is applied at a falling edge and released just after a rising edge.
+- Readies in reset: `s_axil_awready`, `s_axil_wready`, `s_axil_arready`, `m_axi_rready`, `m_axi_bready` and `rx_tready` low at every rising edge that `rst_n` is low before.
 - Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts and their sum with `TX_ACK_PKTS` against the link's frames, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made, `HI_CQ_ERROR` against the count the test expects (zero unless a ring went into error), and `TX_NOT_READY` zero unless a QP of the engine was reset or drained.
 - Ring error: once a rewrite fails, no completion write to that ring may have its address accepted after the error response, until `CQ_CMD` sets the ring up again.
 

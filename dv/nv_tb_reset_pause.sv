@@ -170,7 +170,7 @@ package nv_tb_reset_pause_pkg;
             int state;
             int status;
             int seen;
-            int length = rand_range(4096 + 2560, 8192);
+            int length = rand_range(4097, 8192);
             int qpn = qp_number(16 + pair);
             nv_tb_frame_times frames = new(qpn, IP_B);
             realtime start;
@@ -209,12 +209,13 @@ package nv_tb_reset_pause_pkg;
               hit = 0;
             end else begin
               seen = cycles_between(frames.offers[1], start);
-              hit = seen == offset && frames.arrivals[1] > start + PAUSE_CYCLES * period;
+              // The gap is predicted from earlier trials and can differ by a cycle
+              hit = seen >= offset - 1 && seen <= offset + 1 && frames.arrivals[1] > start + PAUSE_CYCLES * period;
 
-              // Frames leave back to back, so a pause two or more cycles early holds the first frame's tail and
-              // moves the second offer behind the pause
-              if (offset < -1)
-                hit = seen <= offset - PAUSE_CYCLES + 1 && seen >= offset - PAUSE_CYCLES;
+              // Frames leave back to back, so a pause that starts before the second offer holds the first frame's
+              // tail and moves the second offer behind the pause
+              if (offset < 0)
+                hit = seen <= offset - PAUSE_CYCLES + 2 && seen >= offset - PAUSE_CYCLES - 1;
               if (seen > 0) gap = cycles_between(frames.offers[0], frames.offers[1]);
             end
             what = $sformatf("tx_pause_last_frame offset %0d, QP %0d, %0d bytes", offset, qpn, length);

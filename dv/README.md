@@ -10,7 +10,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_model.sv` | reference model: completions, receive buffers, wire check of every frame, and the tap on each memory that rebuilds every burst for the model and hands write bursts to listeners |
 | `nv_tb_axil.sv` | AXI4-Lite master: `reg_write`, `reg_read` with response check |
 | `nv_tb_host.sv` | host operations `qp_open`, `post_send`, `post_recv`, `poll_cq`, `qp_error`, `qp_reset`, `cq_setup` |
-| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, a filter hook with which a test drops, delays or holds chosen frames, and a watch of the first beat of every transmitted frame and the first and last beat of every received one |
+| `nv_tb_link.sv` | link paths A to B and back: drop, reorder, duplicate, bad flag, pcap capture, loss counts, a MAC pause held or timed from one edge, a filter hook with which a test drops, delays or holds chosen frames, and a watch of the first beat of every transmitted frame and the first and last beat of every received one |
 | `nv_tb_axi_mem.sv` | AXI4 slave memory: latency, backpressure, out-of-order reads, SLVERR injection, burst rule checks |
 | `nv_tb_tests.sv` | the tests and the end-of-test checks |
 | `nv_tb_directed.sv` | directed tests of selective retransmission, loss recovery and the QP lifecycle, a resend dropped at issue, their link filters, and a monitor of each engine's RX stream and read addresses |
@@ -22,6 +22,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_confirm.sv` | two tests of completion timing, and the send guard bound into each memory. `confirm_count_race` gives two QPs of B single-packet messages in turn (three in four empty, the others 1 to 40 bytes, writes answered in 2 to 40 cycles) from a peer in the model only, judges B's ACKs with the ACK check of `nv_tb_hot.sv`, and counts on each QP the ACKs that leave while the next message has arrived with its write unanswered. `send_done_probe_read` sends one message at a time on one QP with reads answered in 300 to 500 cycles and a timeout of 8 to 30 ticks of 16 cycles, holds the ACK that confirms it until a probe's resend read (ID 0x20 or 0x21) is issued with every PSN acknowledged, and lets it reach A 0 to 40 cycles later |
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
 | `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
+| `nv_tb_reset_pause.sv` | tests of a payload write failure that must give one DMA_ERROR receive completion and FLUSHED for the next entry (`dma_error_once`), a MAC pause of 1,000 cycles that meets a two-packet message's second frame at every offset from 4 cycles before its first offer to 15 after, three times each, with a retry limit of 0 (`tx_pause_last_frame`), and a register read of ID or write of TIMER_DIV offered from the first cycle of a reset of 3 to 12 cycles and answered after it (`reset_access_held`) |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |
@@ -42,7 +43,8 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 - Wire: every frame's Ethernet, IPv4 and UDP fields, checksum, ports, destination QPN, PSN, opcode, offset, payload length and payload bytes (while the send is pending).
 - AXI: burst size, type, alignment, length and 4 KB rule, ID map, WLAST, full middle strobes, RREADY and BREADY high when data is offered.
 - Streams: TKEEP rules on TX, `rx_tready` never low once it has risen.
-- Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it.
+- Reset: every handshake output known once reset has been applied, and no valid, `rx_tready` or response offered in reset or in the first cycle after it. `rst_n` is applied at a falling edge and released just after a rising edge.
+- Readies in reset: `s_axil_awready`, `s_axil_wready`, `s_axil_arready`, `m_axi_rready`, `m_axi_bready` and `rx_tready` low at every rising edge that `rst_n` is low before.
 - Counters at the end: `TX_DATA_PKTS` and `TX_RETX_PKTS` against the link's counts and their sum with `TX_ACK_PKTS` against the link's frames, distinct data packets against the model's packet count, no malformed frames, bad-flag count against the link, no overrun, no AXI error unless injected, `HI_CMD_REFUSED` against the refusals the test made, `HI_CQ_ERROR` against the count the test expects (zero unless a ring went into error), and `TX_NOT_READY` zero unless a QP of the engine was reset or drained.
 - Send buffers in flight: when the completion write that carries an OK send completion has its address accepted, no payload read (IDs 0x00 to 0x21) whose address was accepted and whose last beat was not yet given may cover a line of that send's buffer, and no payload read issued later may cover one. A line that another send entry, not yet completed OK, also covers is not judged, since the read may be that entry's.
 - Ring error: once a rewrite fails, no completion write to that ring may have its address accepted after the error response, until `CQ_CMD` sets the ring up again.

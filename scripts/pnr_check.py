@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout results of the OpenROAD flow: routing, router DRC and slack at every corner."""
+"""Layout results of the OpenROAD flow: routing, router DRC, slack at every corner and output hold."""
 import argparse
 import json
 import os
@@ -7,6 +7,9 @@ import re
 import sys
 
 DRC_METRIC = "detailedroute__route__drc_errors"
+CHECKS = ("setup", "hold", "recovery", "removal")
+COUNTS = ("signal_nets", "unrouted_nets", "routed", "outputs_without_min_delay")
+TIMES = ("port_clock_latency", "output_hold_skew", "tree_BC_latest")
 
 
 def read_checks(path):
@@ -18,10 +21,14 @@ def read_checks(path):
             words = line.split()
             if not words:
                 continue
-            if words[0] in ("signal_nets", "unrouted_nets", "routed") and len(words) == 2 \
-                    and re.fullmatch(r"\d+", words[1]):
+            if words[0] in COUNTS and len(words) == 2 and re.fullmatch(r"\d+", words[1]):
                 checks[words[0]] = int(words[1])
-            elif words[0] == "slack" and len(words) == 4 and words[2] in ("setup", "hold"):
+            elif words[0] in TIMES and len(words) == 2:
+                try:
+                    checks[words[0]] = float(words[1])
+                except ValueError:
+                    problems.append("%s:%d: no time (%s)" % (path, number, line.strip()))
+            elif words[0] == "slack" and len(words) == 4 and words[2] in CHECKS:
                 try:
                     checks["slack"][(words[1], words[2])] = float(words[3])
                 except ValueError:
@@ -48,7 +55,7 @@ def main():
     checks, parse_problems = read_checks(checks_path)
     problems += parse_problems
 
-    for key in ("signal_nets", "unrouted_nets", "routed"):
+    for key in COUNTS + TIMES:
         if key not in checks:
             problems.append("%s: no %s line" % (checks_path, key))
     if "signal_nets" in checks:
@@ -62,7 +69,7 @@ def main():
         problems.append("the router reports the design as not routed")
 
     for corner in args.corners:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             slack = checks["slack"].get((corner, check))
             if slack is None:
                 problems.append("no %s slack at corner %s" % (check, corner))
@@ -71,6 +78,21 @@ def main():
                          "FAIL" if slack < 0 else "ok"))
             if slack < 0:
                 problems.append("%s slack %.1f ps at corner %s" % (check, slack, corner))
+
+    # OUTPUT HOLD
+    # Hold at the outputs counts from the port clock latency plus the skew of the negative minimum
+    # output delay, which must reach the latest register of the routed BC tree.
+    if checks.get("outputs_without_min_delay"):
+        problems.append("%d outputs have no minimum output delay" % checks["outputs_without_min_delay"])
+    if all(key in checks for key in TIMES):
+        held_to = checks["port_clock_latency"] + checks["output_hold_skew"]
+        bad = held_to < checks["tree_BC_latest"]
+        rows.append(("outputs held to (ps)", "%.1f" % held_to, ""))
+        rows.append(("latest BC register (ps)", "%.1f" % checks["tree_BC_latest"],
+                     "FAIL" if bad else "ok"))
+        if bad:
+            problems.append("outputs are held to %.1f ps, before the latest BC register clock at %.1f ps"
+                            % (held_to, checks["tree_BC_latest"]))
 
     # ROUTER DRC
     metrics_path = os.path.join(args.logs, "5_2_route.json")

@@ -29,16 +29,21 @@ export POST_MACRO_PLACE_TCL = $(NV_ROOT)/syn/macro_pin_grid.tcl
 # PORT CLOCK LATENCY (ps)
 # The trees of the host interface, receive placement and the generator, balanced to 50 ps, reach
 # their registers about 420 to 550 ps after the source at WC and 250 to 350 ps at BC, so no one
-# latency lies within both corners. Their ports take 260 ps, near the earliest BC register: routing
-# brings the BC tree some 30 ps earlier than clock tree synthesis estimates, and an output of
-# such a register has little logic before its port. The inputs are padded at WC instead, where
-# a hold buffer adds two to three times the delay that it adds at BC.
+# latency lies within both corners. Their ports take 260 ps, near the early end of the BC tree.
+# The inputs are padded at WC, where a hold buffer adds two to three times the delay that it adds
+# at BC, and the outputs are held against the late end of the BC tree (below).
 PORT_LATENCY_UNITS = host_if:260 rx_placement:260 pkt_gen:260
 export PORT_CLOCK_LATENCY = $(or $(patsubst $(UNIT):%,%,$(filter $(UNIT):%,$(PORT_LATENCY_UNITS))),150)
 
 # Hold repair margin (ps)
 export HOLD_SLACK_MARGIN = 20
 
-export POST_FINAL_REPORT_TCL = $(NV_ROOT)/syn/layout_checks.tcl
+# OUTPUT HOLD (ps)
+# The clock tree hook holds the outputs against the latest BC register plus this margin, through
+# a negative minimum output delay, because routing moves the BC tree by up to about 30 ps.
+export PORT_HOLD_MARGIN = 30
 
+# HOOKS
+export POST_FLOORPLAN_TCL = $(NV_ROOT)/syn/reset_release.tcl
 export POST_CTS_TCL = $(NV_ROOT)/syn/clock_tree.tcl
+export POST_FINAL_REPORT_TCL = $(NV_ROOT)/syn/layout_checks.tcl

@@ -7,6 +7,11 @@ transmit stream to the MAC, an AXI4-Lite register port, and one AXI4 master
 to host memory. All multi-byte fields in host memory are little-endian. All
 multi-byte fields on the wire are big-endian (network order).
 
+``rst_n`` is asserted asynchronously. Its release must be synchronous to
+``clk`` (the chip's reset synchronizer lies outside the engine) and reach the
+port within the input delays of every port, 20 ps to 625 ps after the clock
+edge at the driving register.
+
 Streams
 -------
 

@@ -9,7 +9,7 @@ module nv_pipeline
     parameter type instr_t = nv_gen_instr_t,
     parameter type tmr_cmd_t = nv_tmr_cmd_t,
     parameter type cq_req_t = nv_cq_req_t,
-    parameter int unsigned FIFO_DEPTH = 16,
+    parameter int unsigned FIFO_DEPTH = SEND_DONE_DEPTH,
     localparam int unsigned QP_AW = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1,
     localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1)
 ) (

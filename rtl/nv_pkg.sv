@@ -60,6 +60,9 @@ package nv_pkg;
   localparam int unsigned ADDR_W = 64;
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned MAX_MSG_LEN = 32'h0100_0000;
+  // The generator's confirmation queue holds one entry a send-done in the pipeline's completion
+  // FIFO, so both take this depth.
+  localparam int unsigned SEND_DONE_DEPTH = 16;
 
   typedef logic [QPN_W-1:0] qpn_t;
   typedef logic [CQN_W-1:0] cqn_t;

@@ -10,7 +10,7 @@ module nv_pkt_gen
     parameter type ar_t = nv_axi_a_t,
     parameter type r_t = nv_axi_r_t,
     parameter type dma_err_t = nv_dma_err_t,
-    parameter int unsigned CONFIRM_DEPTH = 16
+    parameter int unsigned CONFIRM_DEPTH = SEND_DONE_DEPTH
 ) (
     input  logic        clk,
     input  logic        rst_n,

@@ -342,3 +342,68 @@ the README.
        simulation model), and the check fails on any warning not waived
        with its reason.
      - ``make elab``
+   * - 36
+     - Two QPs receive single-packet messages in turn, most of them empty.
+       Placement's waiting RX_COMPLETE matched the completion stage's QPN
+       also in a cycle without a completion. A held candidate that went back
+       to the ring tail then took the stage's stale count, one above its
+       own, so an ACK confirmed a message whose write was still unanswered
+       and the sender completed it OK.
+     - data loss
+     - The match includes the completion's valid. Assertions state that a
+       waiting count moves with its QP and changes only on a valid
+       completion of that QP.
+     - placement unit test (short-message phase), ``confirm_count_race``
+   * - 37
+     - Everything is acknowledged but the confirmed count lags, so a probe
+       reads the last message again. The confirming ACK arrives while that
+       read is in flight, or before a pending probe is read, and the send
+       completes OK while its buffer is still being read.
+     - data exposure
+     - Every send-done goes with a GI_CONFIRM through the generator's table,
+       in order with the QP's resends and probes, and leaves the pipeline
+       only when every resend or probe read of the QP below the confirmed
+       PSN has returned. A confirmation ends a probe's exemption from the
+       lower bound at issue.
+     - ``send_done_probe_read``, the send guard of every top-level test,
+       packet generator and pipeline unit tests
+   * - 38
+     - One QP with two receives posted takes two messages, and the first
+       write of message 0 fails. Placement asks for DMA_ERROR on both
+       completions and the QP table writes both, so the QP reports one
+       write failure twice.
+     - wrong status
+     - The QP table writes FLUSHED, with a zero byte count, for a DMA_ERROR
+       request of a QP that is no longer ready.
+     - ``dma_error_once``, ``host_if`` unit test
+   * - 39
+     - A MAC pause of 1,000 cycles meets a message's last frame with a
+       timeout of 640 cycles and RETRY_LIMIT 0. held covered the chunk only
+       until the framer freed its read ID, so a frame in the framer's output
+       buffer or on the stream counted as sent, and the QP failed with
+       nothing lost.
+     - QP failure
+     - held also covers every new-data frame from its take by the output
+       stage until its last beat is taken at the transmit port.
+     - ``tx_pause_last_frame``, packet generator unit test
+   * - 40
+     - A register read or write is offered from the first reset cycle. The
+       register port's readies and the AXI master's response readies came
+       from holding registers that reset keeps empty, so the access was
+       taken in reset and never answered.
+     - lost access
+     - Every ready is gated by a flop that reset clears and the first clock
+       edge after reset sets.
+     - ``reset_access_held``, the ready check in reset of every top-level
+       test, ``host_if`` and ``axi_mux`` unit tests
+   * - 41
+     - The layout kept rst_n as a false path, so no recovery or removal
+       was timed, and the deep units' outputs were held against a port
+       clock earlier than the late end of their own BC tree.
+     - sign-off gap
+     - rst_n is released synchronously to clk. The false path holds for
+       synthesis alone, and the layout buffers the net and times recovery
+       and removal at both corners. After clock tree synthesis the outputs
+       are held against the latest BC register plus 30 ps, and the report
+       check fails when the routed tree ends later.
+     - ``make pnr-unit-UNIT``

@@ -29,7 +29,6 @@ module nv_pkt_gen_done
 );
 
   localparam int unsigned ID_IDX_W = $clog2(NID);
-  localparam int unsigned AW = $clog2(DEPTH);
 
   typedef logic [ID_IDX_W-1:0] idx_t;
 
@@ -83,64 +82,33 @@ module nv_pkt_gen_done
   ) ? issued : '0));
 
   // CONFIRMATIONS IN ORDER
-  logic                      entry_valid[DEPTH];
-  logic [DEPTH-1:0][NID-1:0] entry_wait;
-  logic [   AW-1:0]          head;
-  logic [   AW-1:0]          tail;
-  logic                      pop;
-
-  assign pop = entry_valid[head] && (entry_wait[head] == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head         <= '0;
-      tail         <= '0;
-      confirm_done <= 1'b0;
-      for (int entry = 0; entry < DEPTH; entry++) begin
-        entry_valid[entry] <= 1'b0;
-      end
-    end else begin
-      confirm_done <= pop;
-      if (pop) begin
-        entry_valid[head] <= 1'b0;
-        head              <= head + 1'b1;
-      end
-      if (confirm_mark_valid) begin
-        entry_valid[tail] <= 1'b1;
-        tail              <= tail + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      entry_wait[entry] <= entry_wait[entry] & ~chunk_done;
-    end
-    if (confirm_mark_valid) begin
-      entry_wait[tail] <= snapshot;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  nv_pkt_gen_waitq #(
+      .DEPTH (DEPTH),
+      .NID   (NID),
+      .data_t(logic)
+  ) u_confirm_wait (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mark_valid(confirm_mark_valid),
+      .mark_data (1'b0),
+      .mark_wait (snapshot),
+      .clear     (chunk_done),
+      .head_data (),
+      .head_hold (1'b0),
+      .done_valid(confirm_done),
+      .done_data ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 `ifndef SYNTHESIS
-  a_depth_pow2 :
-  assert property (@(posedge clk) disable iff (!rst_n) (2 ** AW) == DEPTH);
-  a_mark_room :
-  assert property (@(posedge clk) disable iff (!rst_n) confirm_mark_valid |-> !entry_valid[tail]);
   a_issue_free :
   assert property (@(posedge clk) disable iff (!rst_n) (issued & reading) == '0);
+  // The head waits only for resend reads still outstanding.
   a_wait_reading :
   assert property (@(posedge clk) disable iff (!rst_n)
-    entry_valid[head] |-> (entry_wait[head] & ~reading) == '0);
-  // A waiting confirmation only loses IDs, so it is answered only when every resend read of its
-  // QP issued before it has returned.
-  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_wait_check
-    a_wait_only_clears :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid[entry] && !(pop && (head == AW'(entry))) |=>
-          entry_valid[entry] && ((entry_wait[entry] & ~$past(
-        entry_wait[entry]
-    )) == '0));
-  end
+    u_confirm_wait.entry_valid[u_confirm_wait.head] |->
+        (u_confirm_wait.entry_wait[u_confirm_wait.head] & ~reading) == '0);
 `endif
 
 endmodule

@@ -80,7 +80,6 @@ module nv_pkt_gen_read
 
   localparam int unsigned ID_IDX_W = $clog2(NID);
   localparam int unsigned FLUSH_DEPTH = 4;
-  localparam int unsigned FLUSH_AW = $clog2(FLUSH_DEPTH);
 
   localparam int unsigned RS_W = (NRETX > 1) ? $clog2(NRETX) : 1;
 
@@ -518,12 +517,7 @@ module nv_pkt_gen_read
   // FLUSH TRACKING
   // A flush waits for the chunks of its QP, then for a frame of the QP that holds the stream.
   // The other frames of the QP were marked at the flush and never reach the stream.
-  logic                flush_valid[FLUSH_DEPTH];
-  qpn_t                flush_qpn  [FLUSH_DEPTH];
-  logic [     NID-1:0] flush_wait [FLUSH_DEPTH];
-  logic [FLUSH_AW-1:0] flush_head;
-  logic [FLUSH_AW-1:0] flush_tail;
-  logic                flush_pop;
+  qpn_t flush_head_qpn;
 
   always_comb begin
     for (int idx = 0; idx < NID; idx++) begin
@@ -531,42 +525,22 @@ module nv_pkt_gen_read
     end
   end
 
-  assign flush_pop = flush_valid[flush_head] && (flush_wait[flush_head] == '0) &&
-      !(stream_held && (stream_qpn == flush_qpn[flush_head]));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_head       <= '0;
-      flush_tail       <= '0;
-      flush_done_valid <= 1'b0;
-      for (int entry = 0; entry < FLUSH_DEPTH; entry++) begin
-        flush_valid[entry] <= 1'b0;
-      end
-    end else begin
-      flush_done_valid <= flush_pop;
-      if (flush_pop) begin
-        flush_valid[flush_head] <= 1'b0;
-        flush_head              <= flush_head + 1'b1;
-      end
-      if (flush_mark_valid) begin
-        flush_valid[flush_tail] <= 1'b1;
-        flush_tail              <= flush_tail + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flush_pop) begin
-      flush_done_qpn <= flush_qpn[flush_head];
-    end
-    for (int entry = 0; entry < FLUSH_DEPTH; entry++) begin
-      flush_wait[entry] <= flush_wait[entry] & ~freed;
-    end
-    if (flush_mark_valid) begin
-      flush_qpn[flush_tail]  <= flush_mark_qpn;
-      flush_wait[flush_tail] <= flush_match & ~freed;
-    end
-  end
+  nv_pkt_gen_waitq #(
+      .DEPTH (FLUSH_DEPTH),
+      .NID   (NID),
+      .data_t(qpn_t)
+  ) u_flush_wait (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mark_valid(flush_mark_valid),
+      .mark_data (flush_mark_qpn),
+      .mark_wait (flush_match & ~freed),
+      .clear     (freed),
+      .head_data (flush_head_qpn),
+      .head_hold (stream_held && (stream_qpn == flush_head_qpn)),
+      .done_valid(flush_done_valid),
+      .done_data (flush_done_qpn)
+  );
 
 `ifndef SYNTHESIS
   a_retx_q_room :
@@ -597,9 +571,6 @@ module nv_pkt_gen_read
   a_release_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     id_release |-> id_taken[idx_t'(id_release_slot)] && !id_busy[idx_t'(id_release_slot)]);
-  a_flush_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    flush_mark_valid |-> !flush_valid[flush_tail]);
   a_commit_id :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_valid |-> id_taken[commit_idx] && !id_busy[commit_idx]);

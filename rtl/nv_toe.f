@@ -47,6 +47,7 @@ rtl/nv_pkt_gen_setup.sv
 rtl/nv_pkt_gen_table.sv
 rtl/nv_pkt_gen_table_intake.sv
 rtl/nv_pkt_gen_table_commit.sv
+rtl/nv_pkt_gen_waitq.sv
 rtl/nv_pkt_gen_done.sv
 rtl/nv_rx_parser.sv
 rtl/nv_rx_parser_fifo.sv

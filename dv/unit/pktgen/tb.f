@@ -10,6 +10,7 @@ rtl/nv_pkt_gen_ramq.sv
 rtl/nv_pkt_gen_table.sv
 rtl/nv_pkt_gen_table_intake.sv
 rtl/nv_pkt_gen_table_commit.sv
+rtl/nv_pkt_gen_waitq.sv
 rtl/nv_pkt_gen_done.sv
 rtl/nv_pkt_gen_locate.sv
 rtl/nv_pkt_gen_read.sv

@@ -716,8 +716,10 @@ Where requests meet
    * - Frame for a QP in draining
      - dropped, RX_UNKNOWN_QP
    * - Reset (rst_n low) in mid-transfer
-     - every transfer in flight is abandoned, all QPs return to reset; the
-       host and the MAC must reset their side of the buses with the engine
+     - every transfer in flight is abandoned and all QPs return to reset.
+       The host and the MAC must drop the transfers they had in flight. A
+       request offered while ``rst_n`` is low waits, since every ready is
+       low, and is taken after reset
    * - First cycle after reset
      - every ready is still low. Register accesses and AXI responses are
        taken from the second cycle, and until ``init_done`` ``rx_tready``

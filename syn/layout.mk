@@ -42,8 +42,13 @@ export HOLD_SLACK_MARGIN = 20
 # The clock tree hook holds the outputs against the latest BC register plus this margin, through
 # a negative minimum output delay, because routing moves the BC tree by up to about 30 ps.
 export PORT_HOLD_MARGIN = 30
+# The repair after global routing pads the outputs this much more, because detailed routing
+# brings the BC tree earlier than global routing estimates.
+export PORT_HOLD_ROUTE_SHIFT = 50
 
 # HOOKS
 export POST_FLOORPLAN_TCL = $(NV_ROOT)/syn/reset_release.tcl
 export POST_CTS_TCL = $(NV_ROOT)/syn/clock_tree.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(NV_ROOT)/syn/output_hold_route.tcl
+export POST_GLOBAL_ROUTE_TCL = $(NV_ROOT)/syn/output_hold_route.tcl
 export POST_FINAL_REPORT_TCL = $(NV_ROOT)/syn/layout_checks.tcl

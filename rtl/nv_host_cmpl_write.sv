@@ -102,12 +102,9 @@ module nv_host_cmpl_write
   trk_job_t job_wdata;
   trk_job_t job_rdata;
   logic     done_issue;
-  trk_ptr_t admitted;  // jobs admitted since reset, modulo the pointer width
-  trk_ptr_t inflight;  // admitted jobs not yet done
+  trk_ptr_t inflight;  // admitted jobs not yet done, and those done in the last cycle
+  logic     done_last;
 
-  // The count comes from two pointers, so that the late done_issue only advances head and
-  // feeds no adder.
-  assign inflight = admitted - head;
   assign trk_free = (32'(inflight) < TRK_DEPTH);
   assign job_wdata = '{
           job: s2_job,
@@ -414,7 +411,8 @@ module nv_host_cmpl_write
     if (!rst_n) begin
       head             <= '0;
       wr_retired       <= '0;
-      admitted         <= '0;
+      inflight         <= '0;
+      done_last        <= 1'b0;
       done_q_valid     <= 1'b0;
       done_q_read_err  <= 1'b0;
       done_q_write_err <= 1'b0;
@@ -427,9 +425,10 @@ module nv_host_cmpl_write
       if (done_issue && head_written && wr_last[head[TRK_AW-1:0]]) begin
         wr_retired <= wr_retired + 1'b1;
       end
-      if (admit) begin
-        admitted <= admitted + 1'b1;
-      end
+      // A done job leaves the count a cycle late, which keeps done_issue off the adder. The
+      // count never falls below the jobs in flight, so the tracker cannot be overrun.
+      done_last <= done_issue;
+      inflight  <= inflight + trk_ptr_t'(admit) - trk_ptr_t'(done_last);
       if (done_free) begin
         done_q_valid     <= done_issue;
         done_q_read_err  <= done_issue && !head_drop && rd_err[head[TRK_AW-1:0]];

@@ -160,6 +160,7 @@ package nv_tb_reset_pause_pkg;
       int trials = 0;
       int failed = 0;
       int missed = 0;
+      int caught = 0;
       host_cq_setup(0, 0, 8);
       host_cq_setup(1, 0, 8);
       measure_period();
@@ -211,7 +212,8 @@ package nv_tb_reset_pause_pkg;
             end else begin
               seen = cycles_between(frames.offers[1], start);
               // The gap is predicted from earlier trials and can differ by a cycle
-              hit = seen >= offset - 1 && seen <= offset + 1 && frames.arrivals[1] > start + PAUSE_CYCLES * period;
+              hit = seen >= offset - 1 && seen <= offset + 1;
+              if (hit && frames.arrivals[1] > start + PAUSE_CYCLES * period) caught++;
 
               // Frames leave back to back, so a pause that starts before the second offer holds the first frame's
               // tail and moves the second offer behind the pause
@@ -248,6 +250,12 @@ package nv_tb_reset_pause_pkg;
       $display("figure: tx_pause_last_frame %0d trials at their offset, %0d run again, %0d QPs failed", trials, missed,
                failed);
       if (trials != 60) tb_error($sformatf("tx_pause_last_frame: %0d of 60 trials reached their offset", trials));
+      // A short last frame can leave before a late pause starts, so only part of the trials at
+      // offsets from 0 catch it
+      $display("figure: tx_pause_last_frame %0d trials from offset 0 held the last frame under the pause", caught);
+      if (caught < 20)
+        tb_error($sformatf("tx_pause_last_frame: only %0d trials held the last frame under the pause, expected 20 or more",
+                           caught));
     endtask
 
     // REGISTER ACCESS HELD THROUGH RESET

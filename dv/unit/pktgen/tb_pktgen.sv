@@ -1787,9 +1787,10 @@ module tb_pktgen;
                probe_pos[kind][POS_FRAMER], probe_pos[kind][POS_BUFFER],
                probe_pos[kind][POS_STREAM]);
       for (int pos = POS_FRAMER; pos < POS_COUNT; pos++) begin
+        held_pos_e position = held_pos_e'(pos);
         if (probe_pos[kind][pos] == 0) begin
           $error("no pause found a %s frame's last beat at position %s",
-                 (kind == 1) ? "resend" : "new-data", held_pos_e'(pos).name());
+                 (kind == 1) ? "resend" : "new-data", position.name());
           errors++;
         end
       end

@@ -43,8 +43,9 @@ export HOLD_SLACK_MARGIN = 20
 # a negative minimum output delay, because routing moves the BC tree by up to about 30 ps.
 export PORT_HOLD_MARGIN = 30
 # The repair after global routing pads the outputs this much more, because detailed routing
-# brings the BC tree earlier than global routing estimates.
-export PORT_HOLD_ROUTE_SHIFT = 50
+# brings the BC tree earlier than global routing estimates, by up to about 80 ps at the early
+# registers of receive placement.
+export PORT_HOLD_ROUTE_SHIFT = 120
 
 # HOOKS
 export POST_FLOORPLAN_TCL = $(NV_ROOT)/syn/reset_release.tcl

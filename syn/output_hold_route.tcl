@@ -1,6 +1,7 @@
 # Output hold around the repair after global routing
 # Detailed routing brings the BC tree earlier than global routing estimates it, and an output of
-# an early register then loses hold that the repair had met (24 ps short in receive placement).
+# an early register then loses hold that the repair had met (24 ps short in receive placement,
+# and still 11 ps short with 50 ps more padding).
 # Sourced before the step, this lowers every output's minimum delay by PORT_HOLD_ROUTE_SHIFT for
 # the repair. Sourced again after it, it sets the delay back, so that the sign-off checks the
 # real requirement.

@@ -50,13 +50,6 @@ module nv_ram_queue #(
   assign head_push_data = read_pending ? ram_rdata : push_data;
   assign count          = NW'(ram_count) + NW'(read_pending) + NW'(head_count);
 
-  // The push arrives late, so it only selects between two counts worked out ahead of it
-  logic [CW-1:0] count_kept;
-  logic [CW-1:0] count_pushed;
-
-  assign count_kept   = ram_count - CW'(ram_re);
-  assign count_pushed = ram_count + 1'b1 - CW'(ram_re);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr    <= '0;
@@ -70,7 +63,7 @@ module nv_ram_queue #(
       if (ram_re) begin
         read_ptr <= (read_ptr == AW'(DEPTH - 1)) ? '0 : read_ptr + 1'b1;
       end
-      ram_count    <= ram_we ? count_pushed : count_kept;
+      ram_count    <= ram_count + CW'(ram_we) - CW'(ram_re);
       read_pending <= ram_re;
     end
   end

@@ -26,6 +26,8 @@ module nv_scheduler
   logic      in_ret_valid;
   qp_index_t in_ret_idx;
   logic      in_ret_last;
+  logic      in_ret_has_new;
+  logic      ret_has_new_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,12 +36,14 @@ module nv_scheduler
       in_ret_valid    <= 1'b0;
       in_ret_idx      <= '0;
       in_ret_last     <= 1'b0;
+      in_ret_has_new  <= 1'b0;
     end else begin
       in_notice_valid <= notice_valid;
       in_notice_idx   <= qp_index_t'(notice_qpn);
       in_ret_valid    <= ret_valid;
       in_ret_idx      <= qp_index_t'(ret_qpn);
       in_ret_last     <= ret_last;
+      in_ret_has_new  <= ret_has_new_next;
     end
   end
 
@@ -54,7 +58,7 @@ module nv_scheduler
   logic              new_push;
 
   assign notice_active = is_active[in_notice_idx];
-  assign ret_has_new   = has_new_events[in_ret_idx];
+  assign ret_has_new   = in_ret_has_new;
   assign same_qp       = in_notice_valid && in_ret_valid && (in_notice_idx == in_ret_idx);
 
   // A notice that meets the return of its own QP counts as applied after it:
@@ -63,6 +67,18 @@ module nv_scheduler
   assign requeue       = ret_has_new || !in_ret_last || same_qp;
   assign ret_push      = in_ret_valid && requeue;
   assign new_push      = in_notice_valid && !same_qp && !notice_active;
+
+  // The returning QP's hasNewEvents is read as it enters, a cycle ahead, so that the read of the
+  // whole table stays off the path into the queues. The writes of that cycle are forwarded.
+  always_comb begin
+    ret_has_new_next = has_new_events[qp_index_t'(ret_qpn)];
+    if (in_ret_valid && (in_ret_idx == qp_index_t'(ret_qpn))) begin
+      ret_has_new_next = 1'b0;
+    end
+    if (in_notice_valid && !same_qp && (in_notice_idx == qp_index_t'(ret_qpn))) begin
+      ret_has_new_next = notice_active;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,6 +202,8 @@ module nv_scheduler
   assert property (ret_push && new_push |-> in_ret_idx != in_notice_idx);
   a_queued_active :
   assert property (deq_valid |-> is_active[qp_index_t'(deq_qpn)]);
+  a_ret_has_new :
+  assert property (in_ret_valid |-> ret_has_new == has_new_events[in_ret_idx]);
 `endif
 
 endmodule

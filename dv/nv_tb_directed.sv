@@ -645,7 +645,9 @@ package nv_tb_directed_pkg;
       set_filter(filter);
       counter(0, "TX_RETX_DROPPED", start_dropped);
       dropped = start_dropped;
-      for (int delay = 60; delay <= 600 && dropped == start_dropped; delay += 4) begin
+      // The drop needs the confirming ACK to meet a resend in the table's last stages, a window
+      // of a few cycles, so the hold is swept one cycle at a time.
+      for (int delay = 60; delay <= 600 && dropped == start_dropped; delay++) begin
         recv(1, qpn_b, length);
         repeat (200) @(tick);
         filter.first = psn_add(qp.next_psn, 4);

@@ -404,6 +404,8 @@ the README.
      - rst_n is released synchronously to clk. The false path holds for
        synthesis alone, and the layout buffers the net and times recovery
        and removal at both corners. After clock tree synthesis the outputs
-       are held against the latest BC register plus 30 ps, and the report
-       check fails when the routed tree ends later.
+       are held against the latest BC register plus 30 ps, the repair after
+       global routing pads them 120 ps more for the earlier routed tree, and
+       the report check fails when the routed tree ends later than the
+       requirement.
      - ``make pnr-unit-UNIT``

@@ -27,24 +27,14 @@ package nv_tb_reset_pause_pkg;
     endfunction
   endclass
 
-  // Frames from A to one QP of B: offer of each first beat on A's stream and arrival of each last beat at B
-  class nv_tb_frame_times extends nv_tb_stream_watch;
-    int          dest_qpn;
-    logic [31:0] dest_ip;
-    realtime     offers[$];
-    realtime     arrivals[$];
-    int          arrival_psns[$];
+  // Frames from A to one QP of B: the watch of first beats on A's stream, and arrival of each
+  // last beat at B
+  class nv_tb_frame_times extends nv_tb_qp_tx_watch;
+    realtime arrivals[$];
+    int      arrival_psns[$];
 
     function new(int dest_qpn, logic [31:0] dest_ip);
-      this.dest_qpn = dest_qpn;
-      this.dest_ip = dest_ip;
-    endfunction
-
-    // Engines send no VLAN tag and IHL 5
-    virtual function void first_beat(int src, logic [1023:0] data, realtime offered);
-      logic [31:0] ip = {data[8*30 +: 8], data[8*31 +: 8], data[8*32 +: 8], data[8*33 +: 8]};
-      logic [23:0] qpn = {data[8*43 +: 8], data[8*44 +: 8], data[8*45 +: 8]};
-      if (src == 0 && ip == dest_ip && qpn == 24'(dest_qpn)) offers.push_back(offered);
+      super.new(dest_qpn, dest_ip);
     endfunction
 
     virtual function void rx_last(int src, const ref byte unsigned bytes[$]);

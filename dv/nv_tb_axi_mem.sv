@@ -166,7 +166,9 @@ module nv_tb_axi_mem
     b.id = arid;
     b.addr = {araddr[63:7], 7'd0};
     b.beats = arlen + 1;
-    b.ready_cycle = cycle + rand_range(store.rd_lat_min, store.rd_lat_max);
+    b.ready_cycle = rand_range(store.rd_lat_min, store.rd_lat_max);
+    if (store.rd_delay != null) b.ready_cycle = store.rd_delay.latency(b.id, b.addr, b.beats, b.ready_cycle);
+    b.ready_cycle += cycle;
     b.error = store.error_range_hit(0, b.id, b.addr, b.beats) || in_error_range(b.addr, b.beats) ||
               store.rd_bursts == store.err_rd_nth;
     b.serial = ++serial;

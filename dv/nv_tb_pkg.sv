@@ -187,6 +187,11 @@ package nv_tb_pkg;
     int              hits;
   endclass
 
+  // Latency of one read burst, from its address to its first beat, chosen by a test
+  virtual class nv_tb_read_delay;
+    pure virtual function int latency(int id, longint unsigned addr, int beats, int drawn);
+  endclass
+
   class nv_tb_store;
     int engine;
     logic [1023:0] lines[longint unsigned];
@@ -217,6 +222,7 @@ package nv_tb_pkg;
     longint unsigned wr_errors;
     longint unsigned placed_bytes;    // strobed bytes of OKAY payload writes (ID 0)
     nv_tb_error_range err_ranges[$];
+    nv_tb_read_delay rd_delay;  // overrides the drawn read latency when set
 
     // Error on the Nth read or write burst from now, 0 for none
     function void set_error_nth(longint unsigned read_nth, longint unsigned write_nth);

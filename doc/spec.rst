@@ -530,7 +530,8 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   a pending probe below its snd_una copy.
 - A new-data read fetches up to 4 KB of one message inside the 4 KB page of
   host memory that holds its first byte, covering as many whole packets as
-  fit. A resend read fetches one packet.
+  fit, or one packet across the boundary when none fits. A resend read
+  fetches one packet.
 - Every read has its own ID and a staging slot of 33 lines of 128 bytes. The
   pool of ``max_reads`` IDs (AXI IDs from 0) serves resends and new data
   alike. The ``retx_slots`` spare IDs (AXI IDs from 0x20) serve resends only,

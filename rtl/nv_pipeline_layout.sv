@@ -26,7 +26,8 @@ module nv_pipeline_layout
     output logic          cq_req_valid,
     input  logic          cq_req_ready,
     output nv_cq_req_t    cq_req,
-    input  logic          confirm_done,
+    input  logic          confirm_done_valid,
+    input  nv_confirm_t   confirm_done,
     output nv_cnt_vec_t   cnt_inc
 );
 
@@ -57,6 +58,7 @@ module nv_pipeline_layout
       .cq_req_valid   (cq_req_valid),
       .cq_req_ready   (cq_req_ready),
       .cq_req         (cq_req),
+      .confirm_done_valid(confirm_done_valid),
       .confirm_done   (confirm_done),
       .cnt_inc        (cnt_inc)
   );

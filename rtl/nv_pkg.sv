@@ -60,11 +60,17 @@ package nv_pkg;
   localparam int unsigned ADDR_W = 64;
   localparam int unsigned AXI_ID_W = 6;
   localparam int unsigned MAX_MSG_LEN = 32'h0100_0000;
-  // The generator's confirmation queue holds one entry a send-done in the pipeline's completion
-  // FIFO, so both take this depth.
-  localparam int unsigned SEND_DONE_DEPTH = 16;
+  // A send-done waits in the pipeline's completion buffer under its entry's tag until the
+  // generator has answered every confirmation sent with it. The buffer takes the send-dones of
+  // every payload read in flight with room for the dispatch slack, so that waiting send-dones
+  // alone never stop dispatch.
+  localparam int unsigned CQ_REQ_DEPTH = 48;
+  localparam int unsigned CQ_TAG_W = 6;
+  localparam int unsigned CONFIRM_CNT_W = 5;  // confirmations merged into one send-done, 1 to 16
 
   typedef logic [QPN_W-1:0] qpn_t;
+  typedef logic [CQ_TAG_W-1:0] cq_tag_t;
+  typedef logic [CONFIRM_CNT_W-1:0] confirm_cnt_t;
   typedef logic [CQN_W-1:0] cqn_t;
   typedef logic [PSN_W-1:0] psn_t;
   typedef logic [MSN_W-1:0] msn_t;
@@ -232,7 +238,14 @@ package nv_pkg;
     msn_t msn;
     slot_t slot;
     mtu_log_t mtu_log;
+    cq_tag_t tag;  // GI_CONFIRM: completion buffer entry of its send-done
   } nv_gen_instr_t;
+
+  // Confirmations answered for one completion buffer entry
+  typedef struct packed {
+    cq_tag_t tag;
+    confirm_cnt_t count;
+  } nv_confirm_t;
 
   // TIMER COMMANDS
   typedef enum logic [1:0] {

@@ -168,7 +168,8 @@ module nv_toe_top
   nv_rcq_req_t    rcq_req;
   logic           flush_done_valid;
   qpn_t           flush_done_qpn;
-  logic           confirm_done;
+  logic           confirm_done_valid;
+  nv_confirm_t    confirm_done;
   logic           gen_dma_err_valid;
   nv_dma_err_t    gen_dma_err;
   logic           fence_req;
@@ -340,6 +341,7 @@ module nv_toe_top
       .cq_req_valid   (cq_req_valid),
       .cq_req_ready   (cq_req_ready),
       .cq_req         (cq_req),
+      .confirm_done_valid(confirm_done_valid),
       .confirm_done   (confirm_done),
       .cnt_inc        (pipe_cnt)
   );
@@ -393,6 +395,7 @@ module nv_toe_top
       .tx_tlast          (tx_tlast),
       .flush_done_valid  (flush_done_valid),
       .flush_done_qpn    (flush_done_qpn),
+      .confirm_done_valid(confirm_done_valid),
       .confirm_done      (confirm_done),
       .dma_err_valid     (gen_dma_err_valid),
       .dma_err           (gen_dma_err),

@@ -9,9 +9,7 @@ module nv_pipeline
     parameter type instr_t = nv_gen_instr_t,
     parameter type tmr_cmd_t = nv_tmr_cmd_t,
     parameter type cq_req_t = nv_cq_req_t,
-    parameter int unsigned FIFO_DEPTH = SEND_DONE_DEPTH,
-    localparam int unsigned QP_AW = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1,
-    localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1)
+    localparam int unsigned QP_AW = (CFG.num_qp > 1) ? $clog2(CFG.num_qp) : 1
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -37,13 +35,28 @@ module nv_pipeline
     output logic        cq_req_valid,
     input  logic        cq_req_ready,
     output cq_req_t     cq_req,
-    input  logic        confirm_done,
+    input  logic        confirm_done_valid,
+    input  nv_confirm_t confirm_done,
     output nv_cnt_vec_t cnt_inc
 );
 
   // Events that can lie between the dispatch decision and their FIFO push: the
   // dispatch register, two cycles of event read and four stages, with one spare.
   localparam int unsigned DISP_SLACK = 8;
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned CQ_DEPTH = CQ_REQ_DEPTH;
+  localparam int unsigned CQ_CW = $clog2(CQ_DEPTH + 1);
+
+  // A send-done waits only for a payload read of its own QP, so no more of them wait than
+  // reads are in flight. Those alone must never close dispatch.
+  if (CQ_DEPTH - DISP_SLACK <= CFG.max_reads + CFG.retx_slots) begin : g_cq_depth_check
+    $error(
+        "completion buffer of %0d entries closes dispatch at %0d waiting send-dones",
+        CQ_DEPTH,
+        CQ_DEPTH - DISP_SLACK
+    );
+  end
 
   // CONTEXT SWEEP
   logic             sweep_busy;
@@ -202,6 +215,7 @@ module nv_pipeline
   instr_t   gi_entry;
   tmr_cmd_t tc_entry;
   cq_req_t  cr_entry;
+  cq_tag_t  cr_tag;
 
   assign gi_push = s4_valid && !withhold && (s4.gi.valid || (s4.gi.on_resend && resend_any));
   assign tc_push = s4_valid && s4.tc.valid;
@@ -219,6 +233,7 @@ module nv_pipeline
     gi_entry.msn         = s4.gi.msn;
     gi_entry.slot        = s4.gi.slot;
     gi_entry.mtu_log     = s4.ctx.mtu_log;
+    gi_entry.tag         = confirm ? cr_tag : '0;
 
     tc_entry             = '0;
     tc_entry.op          = withhold ? TC_START : s4.tc.op;
@@ -237,10 +252,9 @@ module nv_pipeline
   // OUTPUT FIFOS
   logic               gi_in_ready;
   logic               tc_in_ready;
-  logic               cr_in_ready;
   logic [FIFO_CW-1:0] gi_count;
   logic [FIFO_CW-1:0] tc_count;
-  logic [FIFO_CW-1:0] cr_count;
+  logic [  CQ_CW-1:0] cr_count;
 
   nv_fifo #(
       .T    (instr_t),
@@ -272,54 +286,29 @@ module nv_pipeline
       .count    (tc_count)
   );
 
-  logic    cr_out_valid;
-  logic    cr_out_ready;
-  cq_req_t cr_out;
-
-  nv_fifo #(
-      .T    (cq_req_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_cq_req_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cr_push),
-      .in_ready (cr_in_ready),
-      .in_data  (cr_entry),
-      .out_valid(cr_out_valid),
-      .out_ready(cr_out_ready),
-      .out_data (cr_out),
-      .count    (cr_count)
+  // COMPLETION REQUEST BUFFER
+  nv_pipeline_cq #(
+      .DEPTH(CQ_DEPTH)
+  ) u_cq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (cr_push),
+      .in_req       (cr_entry),
+      .in_tag       (cr_tag),
+      .confirm_valid(confirm_done_valid),
+      .confirm      (confirm_done),
+      .out_valid    (cq_req_valid),
+      .out_ready    (cq_req_ready),
+      .out_req      (cq_req),
+      .count        (cr_count)
   );
-
-  // SEND-DONE RELEASE
-  // A send-done leaves only with a confirm_done of the generator, which answers each
-  // GI_CONFIRM in order once no resend read of that QP issued before it is still
-  // outstanding. Each send-done has its own GI_CONFIRM, so a count is enough.
-  logic [FIFO_CW-1:0] confirm_credit;
-  logic               send_done_head;
-  logic               send_done_take;
-  logic               cr_release;
-
-  assign send_done_head = cr_out_valid && (cr_out.kind == CR_SEND_DONE);
-  assign cr_release     = !send_done_head || (confirm_credit != '0);
-  assign cq_req_valid   = cr_out_valid && cr_release;
-  assign cr_out_ready   = cq_req_ready && cr_release;
-  assign cq_req         = cr_out;
-  assign send_done_take = send_done_head && cq_req_valid && cq_req_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      confirm_credit <= '0;
-    end else begin
-      confirm_credit <= confirm_credit + FIFO_CW'(confirm_done) - FIFO_CW'(send_done_take);
-    end
-  end
 
   // DISPATCH PERMISSION
   localparam logic [FIFO_CW-1:0] COUNT_LIMIT = FIFO_CW'(FIFO_DEPTH - DISP_SLACK);
+  localparam logic [CQ_CW-1:0] CQ_COUNT_LIMIT = CQ_CW'(CQ_DEPTH - DISP_SLACK);
 
   assign disp_ok = init_done && (gi_count <= COUNT_LIMIT) && (tc_count <= COUNT_LIMIT)
-      && (cr_count <= COUNT_LIMIT);
+      && (cr_count <= CQ_COUNT_LIMIT);
 
   // COUNTERS
   // The pulses are registered, because they depend on the generator's held answer and would
@@ -369,8 +358,6 @@ module nv_pipeline
   assert property (@(posedge clk) disable iff (!rst_n) gi_push |-> gi_in_ready);
   a_tc_room :
   assert property (@(posedge clk) disable iff (!rst_n) tc_push |-> tc_in_ready);
-  a_cr_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cr_push |-> cr_in_ready);
   a_gi_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     gen_instr_valid && !gen_instr_ready |=> gen_instr_valid && $stable(
@@ -391,12 +378,6 @@ module nv_pipeline
     tc_push && tc_entry.op == TC_START |-> tc_entry.delay != '0);
   a_confirm_with_send_done :
   assert property (@(posedge clk) disable iff (!rst_n) confirm |-> gi_push);
-  // A credit stands for a send-done that is already in the FIFO.
-  a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) confirm_credit <= cr_count);
-  a_send_done_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cq_req_valid && (cq_req.kind == CR_SEND_DONE) |-> confirm_credit != '0);
   a_round_from_resend :
   assert property (@(posedge clk) disable iff (!rst_n) s4_valid && resend_any |-> gi_push);
 `endif

@@ -302,8 +302,8 @@ module nv_pipeline_s2
               next.cr.valid       = 1'b1;
               next.cr.kind        = CR_SEND_DONE;
               next.cr.lenerr_mask = post_slot_bit;
-              // Every send-done goes with a confirmation through the generator, so that the
-              // generator's answers stay in the order of the send-dones.
+              // Every send-done goes with a confirmation through the generator, because the
+              // completion buffer releases a send-done only against the generator's answers.
               next.gi.valid       = 1'b1;
               next.gi.op          = GI_UPDATE;
               next.gi.psn_a       = ctx.snd_una;

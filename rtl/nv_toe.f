@@ -33,6 +33,7 @@ rtl/nv_host_qp_decode.sv
 rtl/nv_ram_fifo.sv
 rtl/nv_ram_queue.sv
 rtl/nv_pipeline.sv
+rtl/nv_pipeline_cq.sv
 rtl/nv_pipeline_s2.sv
 rtl/nv_pipeline_s3.sv
 rtl/nv_pkt_gen.sv

@@ -8,6 +8,7 @@ syn/models/fakeregfile_32x46.sv
 rtl/nv_pipeline_pkg.sv
 rtl/nv_pipeline_s2.sv
 rtl/nv_pipeline_s3.sv
+rtl/nv_pipeline_cq.sv
 rtl/nv_pipeline.sv
 dv/unit/pipeline/pipeline_model_pkg.sv
 dv/unit/pipeline/tb_pipeline.sv

@@ -47,7 +47,8 @@ module tb_pipeline;
   logic          cq_req_valid;
   logic          cq_req_ready;
   nv_cq_req_t    cq_req;
-  logic          confirm_done;
+  logic          confirm_done_valid;
+  nv_confirm_t   confirm_done;
   nv_cnt_vec_t   cnt_inc;
 
   nv_pipeline #(
@@ -77,6 +78,7 @@ module tb_pipeline;
       .cq_req_valid   (cq_req_valid),
       .cq_req_ready   (cq_req_ready),
       .cq_req         (cq_req),
+      .confirm_done_valid(confirm_done_valid),
       .confirm_done   (confirm_done),
       .cnt_inc        (cnt_inc)
   );
@@ -96,7 +98,23 @@ module tb_pipeline;
     logic        last;
     nv_cnt_vec_t cnt;
     logic [31:0] due;
+    logic        cr_valid;
+    nv_cq_req_t  cr;
   } ret_exp_t;
+
+  // Completion buffer model: one entry a request or a run of merged send-dones
+  typedef struct {
+    nv_cq_req_t req;
+    int         waiting;        // confirmations pushed and not yet answered
+    int         confirms;       // confirmations sent with the entry
+    int         lenerr_pushes;  // pushes that brought lenerr bits
+    int         tag;            // -1 until its first GI_CONFIRM is taken
+    int         push_cycle;
+    int         zero_cycle;     // cycle its last answer was applied
+    int         left_cycle;     // first cycle it was offered to the host, -1 before
+    int         head_cycle;     // cycle it became its QP's oldest entry
+    bit         stuck;
+  } cq_entry_t;
 
   typedef struct packed {
     logic valid;
@@ -105,7 +123,11 @@ module tb_pipeline;
 
   nv_gen_instr_t                exp_gi              [     $];
   nv_tmr_cmd_t                  exp_tc              [     $];
-  nv_cq_req_t                   exp_cr              [     $];
+  cq_entry_t                    cq_entry            [int];
+  int                           cq_chain            [NUM_QP][$];
+  int                           cq_confirm_id       [     $];
+  int                           tag_owner           [int];
+  int                           next_entry = 0;
   ret_exp_t                     exp_ret             [     $];
   pending_t                     pending             [     $];
   m_out_t                       dir_out             [int];
@@ -131,11 +153,35 @@ module tb_pipeline;
   int                           tc_seen = 0;
   int                           cr_seen = 0;
   int                           confirms_taken = 0;
-  int                           confirms_answered = 0;
-  int                           send_dones = 0;
+  int                           send_done_pushes = 0;
   int                           send_done_waits = 0;
-  int                           confirm_due         [     $];
-  int                           answer_cycle        [     $];
+
+  // Stand-in generator: unanswered confirmations by tag
+  int                           gen_marks           [int];
+  int                           gen_due             [int];
+  int                           gen_first           [int];
+  bit                           gen_hold            [int];
+  bit                           hold_qp             [NUM_QP];
+  bit                           answer_sent = 0;
+  nv_confirm_t                  answer;
+  int                           answer_slow = 0;  // share of late answers in percent
+  bit                           prev_cr_stalled = 0;
+  nv_cq_req_t                   prev_cr;
+
+  // Completion buffer corners
+  int                           cq_merges = 0;
+  int                           merge_with_answer = 0;
+  int                           new_behind_ready = 0;
+  int                           new_behind_other = 0;
+  int                           new_at_max = 0;
+  int                           merged_lenerr_done = 0;
+  int                           joined_answers = 0;
+  int                           partial_answers = 0;
+  int                           reordered_answers = 0;
+  int                           watch_id = -1;
+  int                           watch_wait = -1;
+  int                           passed_kind         [     4];
+  bit                           behind_kind         [     4];
   int                           disp_low_cycles = 0;
   int                           same_qp_tight = 0;
   int                           stall_left          [     3];
@@ -143,10 +189,10 @@ module tb_pipeline;
   int                           last_ret_cycle      [NUM_QP];
   txn_exp_t                     txn_exp;
 
-  task automatic fail(input string what);
+  function automatic void fail(input string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
-  endtask
+  endfunction
 
   // COMPARISONS (fields each operation defines)
   function automatic bit gi_match(nv_gen_instr_t got, nv_gen_instr_t exp);
@@ -423,11 +469,12 @@ module tb_pipeline;
     if (!m_timer_consistent(q)) fail($sformatf("model: timer state of QP %0d inconsistent", q));
     if (o.gi_valid) exp_gi.push_back(o.gi);
     if (o.tc_valid) exp_tc.push_back(o.tc);
-    if (o.cr_valid) exp_cr.push_back(o.cr);
     r.qpn  = e.qpn;
     r.last = last;
     r.cnt  = o.cnt;
     r.due  = 32'(cycle + 3);
+    r.cr_valid = o.cr_valid;
+    r.cr = o.cr;
     exp_ret.push_back(r);
     if (id >= 0) dir_out[id] = o;
     if (trace) begin
@@ -453,6 +500,213 @@ module tb_pipeline;
     ev.last <= last;
   endtask
 
+  // COMPLETION BUFFER MODEL
+  // A send-done joins its QP's youngest entry while that is a send-done with answers
+  // outstanding, below the count's maximum, as seen before the answer of the same cycle.
+  localparam int WAIT_MAX = 2 ** CONFIRM_CNT_W - 1;
+
+  function automatic void cq_push(nv_cq_req_t cr);
+    int        q;
+    int        id;
+    cq_entry_t e;
+    q = int'(cr.qpn);
+    if (cr.kind == CR_SEND_DONE) send_done_pushes++;
+    if (cr.kind == CR_SEND_DONE && cq_chain[q].size() != 0) begin
+      id = cq_chain[q][$];
+      if (cq_entry[id].req.kind != CR_SEND_DONE) begin
+        new_behind_other++;
+      end else if (cq_entry[id].waiting > 0 && cq_entry[id].waiting < WAIT_MAX) begin
+        cq_entry[id].req.upto_idx = cr.upto_idx;
+        cq_entry[id].req.lenerr_mask |= cr.lenerr_mask;
+        cq_entry[id].waiting++;
+        cq_entry[id].confirms++;
+        if (cr.lenerr_mask != 0) cq_entry[id].lenerr_pushes++;
+        if (answer_sent && cq_entry[id].tag == int'(answer.tag)) merge_with_answer++;
+        cq_confirm_id.push_back(id);
+        cq_merges++;
+        return;
+      end else if (cq_entry[id].waiting >= WAIT_MAX) begin
+        new_at_max++;
+      end else if (cq_chain[q].size() > 1) begin
+        // behind its QP's oldest entry, so still inside the buffer
+        new_behind_ready++;
+      end
+    end
+    id = next_entry++;
+    e.req = cr;
+    e.waiting = (cr.kind == CR_SEND_DONE) ? 1 : 0;
+    e.confirms = e.waiting;
+    e.lenerr_pushes = (cr.lenerr_mask != 0) ? 1 : 0;
+    e.tag = -1;
+    e.push_cycle = cycle;
+    e.zero_cycle = -1;
+    e.left_cycle = -1;
+    e.head_cycle = cycle;
+    e.stuck = 0;
+    cq_entry[id] = e;
+    cq_chain[q].push_back(id);
+    if (cr.kind == CR_SEND_DONE) cq_confirm_id.push_back(id);
+  endfunction
+
+  // A GI_CONFIRM names its entry by tag. A new entry may take a tag only once the tag's last
+  // holder has left the buffer.
+  function automatic void cq_confirm_taken(nv_gen_instr_t gi);
+    int id;
+    int t;
+    int owner;
+    t = int'(gi.tag);
+    confirms_taken++;
+    if (cq_confirm_id.size() == 0) begin
+      fail($sformatf("GI_CONFIRM of QP %0d without a send-done", gi.qpn));
+      return;
+    end
+    id = cq_confirm_id.pop_front();
+    if (t >= CQ_REQ_DEPTH) fail($sformatf("GI_CONFIRM tag %0d beyond the buffer", t));
+    if (cq_entry[id].tag < 0) begin
+      if (tag_owner.exists(t) && cq_entry.exists(tag_owner[t])) begin
+        owner = tag_owner[t];
+        if (cq_entry[owner].waiting != 0 || cq_entry[owner].left_cycle < 0 ||
+            cq_entry[owner].left_cycle > cq_entry[id].push_cycle) begin
+          fail($sformatf("tag %0d given to QP %0d while the entry of QP %0d holds it", t, gi.qpn,
+                         cq_entry[owner].req.qpn));
+        end
+      end
+      cq_entry[id].tag = t;
+      tag_owner[t] = id;
+    end else if (cq_entry[id].tag != t) begin
+      fail($sformatf("merged GI_CONFIRM of QP %0d carries tag %0d, its entry has tag %0d", gi.qpn,
+                     t, cq_entry[id].tag));
+    end
+    if (!gen_marks.exists(t) || gen_marks[t] == 0) begin
+      int r;
+      gen_marks[t] = 0;
+      gen_first[t] = cycle;
+      gen_hold[t] = hold_qp[int'(gi.qpn)];
+      r = $urandom_range(0, 99);
+      if (r < answer_slow) gen_due[t] = cycle + $urandom_range(200, 800);
+      else if (r < 3 * answer_slow) gen_due[t] = cycle + $urandom_range(40, 200);
+      else gen_due[t] = cycle + $urandom_range(0, 40);
+    end
+    gen_marks[t]++;
+  endfunction
+
+  // Requests of one QP leave in push order, a send-done with every answer applied
+  function automatic void cq_offer();
+    int q;
+    int id;
+    q = int'(cq_req.qpn);
+    if (prev_cr_stalled && cq_req != prev_cr) fail("completion request changed while held");
+    prev_cr_stalled = !cq_req_ready;
+    prev_cr = cq_req;
+    if (q >= NUM_QP || cq_chain[q].size() == 0) begin
+      fail($sformatf("unexpected completion request %p", cq_req));
+      return;
+    end
+    id = cq_chain[q][0];
+    if (!cr_match(cq_req, cq_entry[id].req))
+      fail($sformatf("completion request %p, expected %p", cq_req, cq_entry[id].req));
+    if (cq_entry[id].waiting != 0) begin
+      fail($sformatf("send-done of QP %0d offered with %0d confirmations unanswered", q,
+                     cq_entry[id].waiting));
+    end
+    if (cq_entry[id].left_cycle < 0) cq_entry[id].left_cycle = cycle;
+    if (!cq_req_ready) return;
+
+    cr_seen++;
+    if (cq_entry[id].req.kind == CR_SEND_DONE) begin
+      if (cq_entry[id].zero_cycle > cq_entry[id].push_cycle &&
+          cq_entry[id].left_cycle - cq_entry[id].zero_cycle <= 3)
+        send_done_waits++;
+      if (cq_entry[id].confirms > 1 && cq_entry[id].lenerr_pushes > 1) merged_lenerr_done++;
+    end
+    if (watch_id >= 0 && id == watch_id) begin
+      watch_wait = cycle - cq_entry[id].push_cycle;
+      for (int k = 1; k < cq_chain[q].size(); k++) begin
+        behind_kind[int'(cq_entry[cq_chain[q][k]].req.kind)] = 1;
+      end
+    end else if (watch_id >= 0 && cq_entry.exists(watch_id) &&
+                 cq_entry[watch_id].req.qpn != cq_req.qpn &&
+                 cq_entry[id].push_cycle > cq_entry[watch_id].push_cycle) begin
+      passed_kind[int'(cq_req.kind)]++;
+    end
+    cq_entry.delete(id);
+    void'(cq_chain[q].pop_front());
+    if (cq_chain[q].size() != 0) cq_entry[cq_chain[q][0]].head_cycle = cycle;
+  endfunction
+
+  // A QP's oldest request, answered, reaches the host within RELEASE_LIMIT cycles
+  localparam int RELEASE_LIMIT = 1000;
+
+  function automatic void cq_check_progress();
+    for (int q = 0; q < NUM_QP; q++) begin
+      int id;
+      int since;
+      if (cq_chain[q].size() == 0) continue;
+      id = cq_chain[q][0];
+      if (cq_entry[id].waiting != 0 || cq_entry[id].left_cycle >= 0 || cq_entry[id].stuck)
+        continue;
+      since = (cq_entry[id].zero_cycle > cq_entry[id].head_cycle) ? cq_entry[id].zero_cycle :
+          cq_entry[id].head_cycle;
+      if (cycle - since > RELEASE_LIMIT) begin
+        cq_entry[id].stuck = 1;
+        fail($sformatf("%s of QP %0d ready for %0d cycles and not offered",
+                       cq_entry[id].req.kind.name(), q, RELEASE_LIMIT));
+      end
+    end
+  endfunction
+
+  function automatic void cq_answer_applied(nv_confirm_t a);
+    int id;
+    int t;
+    t = int'(a.tag);
+    if (!tag_owner.exists(t) || !cq_entry.exists(tag_owner[t])) begin
+      fail($sformatf("model: answer for tag %0d without an entry", t));
+      return;
+    end
+    id = tag_owner[t];
+    cq_entry[id].waiting -= int'(a.count);
+    if (cq_entry[id].waiting < 0) fail($sformatf("model: tag %0d answered too often", t));
+    if (cq_entry[id].waiting == 0) cq_entry[id].zero_cycle = cycle;
+  endfunction
+
+  // One answer a cycle: a random due tag, all of its confirmations or sometimes a part
+  function automatic void gen_answer();
+    int due[$];
+    int t;
+    int count;
+    answer_sent = 0;
+    foreach (gen_marks[tag]) begin
+      if (gen_marks[tag] > 0 && !gen_hold[tag] && gen_due[tag] <= cycle) due.push_back(tag);
+    end
+    if (due.size() == 0 || $urandom_range(0, 3) == 0) return;
+    t = due[$urandom_range(0, due.size() - 1)];
+    count = gen_marks[t];
+    if (count > 1 && $urandom_range(0, 3) == 0) begin
+      count = $urandom_range(1, count - 1);
+      partial_answers++;
+    end
+    if (count > 1) joined_answers++;
+    foreach (gen_marks[tag]) begin
+      if (tag != t && gen_marks[tag] > 0 && gen_first[tag] < gen_first[t]) begin
+        reordered_answers++;
+        break;
+      end
+    end
+    gen_marks[t] -= count;
+    if (gen_marks[t] > 0) begin
+      gen_first[t] = cycle;
+      gen_due[t] = cycle + $urandom_range(1, 20);
+    end
+    answer_sent = 1;
+    answer.tag = cq_tag_t'(t);
+    answer.count = confirm_cnt_t'(count);
+  endfunction
+
+  function automatic void release_holds();
+    foreach (gen_hold[tag]) gen_hold[tag] = 0;
+    for (int q = 0; q < NUM_QP; q++) hold_qp[q] = 0;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
@@ -475,6 +729,7 @@ module tb_pipeline;
                  r.due
                  ));
           end
+          if (r.cr_valid) cq_push(r.cr);
           cnt_due   = 1'b1;
           cnt_exp   = r.cnt;
           cnt_qpn   = ret_qpn;
@@ -525,6 +780,9 @@ module tb_pipeline;
                  ));
           end
         end
+        if (gen_instr.op == GI_CONFIRM) cq_confirm_taken(gen_instr);
+        else if (gen_instr.tag != '0)
+          fail($sformatf("tag %0d on %s", gen_instr.tag, gen_instr.op.name()));
       end
       if (tmr_cmd_valid && tmr_cmd_ready) begin
         tc_seen++;
@@ -535,37 +793,15 @@ module tb_pipeline;
           if (!tc_match(tmr_cmd, x)) fail($sformatf("timer command %p, expected %p", tmr_cmd, x));
         end
       end
-      // Generator stand-in: each GI_CONFIRM is answered in order, 0 to 40 cycles after it is
-      // taken. A send-done must not leave ahead of its answer.
-      if (cq_req_valid && cq_req.kind == CR_SEND_DONE && send_dones >= confirms_answered)
-        fail("send-done offered ahead of its confirmation");
-      confirm_done <= 1'b0;
-      if (gen_instr_valid && gen_instr_ready && gen_instr.op == GI_CONFIRM) begin
-        confirms_taken++;
-        confirm_due.push_back(cycle + $urandom_range(0, 40));
-      end
-      if (confirm_due.size() != 0 && confirm_due[0] <= cycle) begin
-        void'(confirm_due.pop_front());
-        confirm_done <= 1'b1;
-        confirms_answered++;
-        answer_cycle.push_back(cycle);
-      end
-      if (cq_req_valid && cq_req_ready) begin
-        // A send-done taken within three cycles of its answer had waited for it.
-        if (cq_req.kind == CR_SEND_DONE) begin
-          send_dones++;
-          if (answer_cycle.size() != 0 && cycle - answer_cycle.pop_front() <= 3)
-            send_done_waits++;
-        end
-        cr_seen++;
-        if (exp_cr.size() == 0) fail($sformatf("unexpected completion request %p", cq_req));
-        else begin
-          nv_cq_req_t x;
-          x = exp_cr.pop_front();
-          if (!cr_match(cq_req, x))
-            fail($sformatf("completion request %p, expected %p", cq_req, x));
-        end
-      end
+      // Offers, then the answer given last cycle, which the buffer applies at this edge
+      if (cq_req_valid) cq_offer();
+      else if (prev_cr_stalled) fail("completion request withdrawn while held");
+      if (!cq_req_valid) prev_cr_stalled = 0;
+      if (answer_sent) cq_answer_applied(answer);
+      cq_check_progress();
+      gen_answer();
+      confirm_done_valid <= answer_sent;
+      confirm_done <= answer_sent ? answer : nv_confirm_t'($urandom);
 
       // tx_next read for every event, answered one cycle later from the table
       if (txn_exp.valid != txn_rd_valid || (txn_rd_valid && txn_exp.qpn != txn_rd_qpn)) begin
@@ -650,7 +886,7 @@ module tb_pipeline;
 
   task automatic drain();
     while (pending.size() != 0 || (random_on && random_left > 0) || exp_gi.size() != 0 ||
-           exp_tc.size() != 0 || exp_cr.size() != 0 || exp_ret.size() != 0) begin
+           exp_tc.size() != 0 || cq_entry.size() != 0 || exp_ret.size() != 0) begin
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
@@ -992,6 +1228,215 @@ module tb_pipeline;
     drain();
   endtask
 
+  // HELD SEND-DONES
+  task automatic queue_event(input nv_event_t e, input psn_t tx_next);
+    pending.push_back('{ev: e, tx_next: tx_next, held: 1'b0, id: -1});
+  endtask
+
+  // Every event presented has reached the completion buffer
+  task automatic settle();
+    while (pending.size() != 0 || exp_ret.size() != 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic fail_qp_by_timeouts(input int q);
+    m_out_t o;
+    o.cr_valid = 0;
+    for (int i = 0; i < 20 && !(o.cr_valid && o.cr.kind == CR_FATAL); i++) begin
+      send(ev_timeout(q, qp[q].gen), qp[q].snd_nxt, o);
+    end
+    check(o.cr_valid && o.cr.kind == CR_FATAL, $sformatf("QP %0d reaches its retry limit", q));
+  endtask
+
+  function automatic int youngest_waiting(input int q);
+    if (cq_chain[q].size() == 0) return -1;
+    return cq_entry[cq_chain[q][$]].waiting;
+  endfunction
+
+  // A send-done of QP A waits over 1,000 cycles for its answer. Its later send-dones join it,
+  // its other requests and send-dones wait behind it in order, and the requests of other QPs
+  // pass it and leave.
+  task automatic test_held_send_done();
+    m_out_t o;
+    localparam int A = 19;
+    localparam int OTHERS = 12;  // QPs 12 to 18
+    int expect_kind[4];
+    int guard;
+    for (int k = 0; k < 4; k++) begin
+      passed_kind[k] = 0;
+      behind_kind[k] = 0;
+      expect_kind[k] = 0;
+    end
+    send(ev_open(A, 24'h000000, 12), 0, o);
+    send(ev_post(A, 0, 100), 0, o);  // PSN 0
+    send(ev_post(A, 1, MAX_MSG_LEN + 1), 0, o);
+    send(ev_post(A, 2, 100), 0, o);  // PSN 1
+    send(ev_post(A, 3, MAX_MSG_LEN + 1), 0, o);
+    send(ev_post(A, 4, 100), 0, o);  // PSN 2
+    send(ev_post(A, 5, 100), 0, o);  // PSN 3
+    settle();
+    hold_qp[A] = 1;
+    send(ev_ack(A, 24'h000001, 1, 0), 0, o);
+    check(o.cr_valid && o.cr.upto_idx == 2 && o.cr.lenerr_mask == 16'b10, "first send-done of A");
+    settle();
+    watch_id = cq_chain[A][0];
+    send(ev_ack(A, 24'h000002, 2, 0), 0, o);
+    send(ev_ack(A, 24'h000003, 3, 0), 0, o);
+    settle();
+    check(cq_chain[A].size() == 1 && cq_entry[watch_id].confirms == 3 &&
+              cq_entry[watch_id].req.upto_idx == 5 &&
+              cq_entry[watch_id].req.lenerr_mask == 16'b1010,
+          "two later send-dones of A join the waiting one");
+
+    // Requests of every kind of A behind it
+    fail_qp_by_timeouts(A);
+    send(ev_flush(A), 0, o);
+    send(ev_open(A, 24'h000100, 12), 0, o);
+    settle();
+    hold_qp[A] = 0;
+    send(ev_post(A, 0, 100), 0, o);
+    send(ev_ack(A, 24'h000101, 1, 0), 0, o);
+    settle();
+    for (guard = 0; guard < 2000 && youngest_waiting(A) != 0; guard++) @(posedge clk);
+    check(youngest_waiting(A) == 0, "second send-done of A answered");
+    send(ev_post(A, 1, 100), 0, o);
+    send(ev_ack(A, 24'h000102, 2, 0), 0, o);
+    settle();
+    check(cq_chain[A].size() == 6 && cq_chain[A][0] == watch_id,
+          $sformatf("six entries of A wait in order, %0d held", cq_chain[A].size()));
+
+    // Other QPs: open, send-done, retry limit and flush
+    for (int q = OTHERS; q < A; q++) begin
+      send(ev_open(q, 24'h001000, 12), 0, o);
+      send(ev_post(q, 0, 100), 0, o);
+      send(ev_ack(q, 24'h001001, 1, 0), 0, o);
+      expect_kind[CR_OPEN_DONE]++;
+      expect_kind[CR_SEND_DONE]++;
+      if (q < OTHERS + 2) begin
+        send(ev_post(q, 1, 100), 0, o);
+        fail_qp_by_timeouts(q);
+        send(ev_flush(q), 0, o);
+        expect_kind[CR_FATAL]++;
+        expect_kind[CR_FLUSH_MARK]++;
+      end
+    end
+    settle();
+    for (guard = 0; guard < 2000; guard++) begin
+      bit left;
+      left = 0;
+      for (int q = OTHERS; q < A; q++) left |= (cq_chain[q].size() != 0);
+      if (!left) break;
+      @(posedge clk);
+    end
+    while (cycle < cq_entry[watch_id].push_cycle + 1100) @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      check(passed_kind[k] == expect_kind[k], $sformatf(
+            "%0d of %0d %s of other QPs passed the waiting send-done", passed_kind[k],
+            expect_kind[k], nv_cq_req_kind_e'(k)));
+    end
+    check(cq_chain[A].size() == 6 && cq_chain[A][0] == watch_id && cq_entry[watch_id].waiting != 0,
+          "A's entries still wait");
+    release_holds();
+    drain();
+    check(watch_wait >= 1000, $sformatf("held send-done waited %0d cycles", watch_wait));
+    for (int k = 0; k < 4; k++) begin
+      check(behind_kind[k], $sformatf("a %s of A waited behind its send-done",
+                                      nv_cq_req_kind_e'(k)));
+    end
+    check(new_behind_other > 0, "a send-done behind another kind took a new entry");
+    check(new_behind_ready > 0, "a send-done behind a ready one took a new entry");
+    check(merged_lenerr_done > 0, "a merged send-done carried the lenerr bits of two pushes");
+    $display("held send-done waited %0d cycles, passed by send-done %0d open %0d fatal %0d flush %0d",
+             watch_wait, passed_kind[CR_SEND_DONE], passed_kind[CR_OPEN_DONE],
+             passed_kind[CR_FATAL], passed_kind[CR_FLUSH_MARK]);
+    watch_id = -1;
+    for (int q = OTHERS; q <= A; q++) send(ev_flush(q), 0, o);
+    drain();
+  endtask
+
+  // max_reads + retx_slots send-dones of distinct QPs wait, and dispatch stays open
+  task automatic test_many_waiting();
+    m_out_t o;
+    localparam int FIRST = 26;
+    localparam int WAITING = CFG.max_reads + CFG.retx_slots;
+    localparam int BUSY_FIRST = FIRST + WAITING;
+    int low_before;
+    int events_before;
+    int waiting_count;
+    bit waiting_qp[int];
+    for (int q = FIRST; q < FIRST + WAITING; q++) begin
+      send(ev_open(q, 24'h002000, 12), 0, o);
+      send(ev_post(q, 0, 100), 0, o);
+    end
+    settle();
+    for (int q = FIRST; q < FIRST + WAITING; q++) hold_qp[q] = 1;
+    for (int q = FIRST; q < FIRST + WAITING; q++) queue_event(ev_ack(q, 24'h002001, 1, 0), 0);
+    settle();
+    while (cq_confirm_id.size() != 0) @(posedge clk);
+    low_before = disp_low_cycles;
+    events_before = events_sent;
+
+    // Other QPs, events back to back. Their requests need no answer, so that the waiting
+    // send-dones alone stand against the dispatch limit.
+    for (int round = 0; round < 4; round++) begin
+      for (int q = BUSY_FIRST; q < NUM_QP; q++) begin
+        psn_t base;
+        base = psn_t'(24'h003000 + 16 * round);
+        queue_event(ev_open(q, base, 12), 0);
+        queue_event(ev_post(q, 0, 100), 0);
+        queue_event(ev_post(q, 1, 100), 0);
+        queue_event(ev_ack(q, base + 1, 0, 0), 0);
+        queue_event(ev_flush(q), 0);
+      end
+      settle();
+    end
+    foreach (cq_entry[id]) begin
+      if (cq_entry[id].req.kind == CR_SEND_DONE && cq_entry[id].waiting != 0)
+        waiting_qp[int'(cq_entry[id].req.qpn)] = 1;
+    end
+    waiting_count = waiting_qp.size();
+    check(waiting_count == WAITING,
+          $sformatf("%0d send-dones of distinct QPs wait", waiting_count));
+    check(disp_low_cycles == low_before, $sformatf(
+          "dispatch closed %0d cycles while send-dones waited", disp_low_cycles - low_before));
+    check(events_sent - events_before == 4 * 5 * (NUM_QP - BUSY_FIRST),
+          "events of other QPs dispatched while send-dones waited");
+    $display("%0d send-dones of distinct QPs waited, %0d events passed, dispatch closed %0d cycles",
+             waiting_count, events_sent - events_before, disp_low_cycles - low_before);
+    release_holds();
+    drain();
+    for (int q = FIRST; q < FIRST + WAITING; q++) send(ev_flush(q), 0, o);
+    drain();
+  endtask
+
+  // The count's maximum: the next send-done takes a new entry, later ones join that
+  task automatic test_merge_limit();
+    m_out_t o;
+    localparam int M = 25;
+    int first;
+    send(ev_open(M, 24'h000000, 12), 0, o);
+    hold_qp[M] = 1;
+    for (int i = 0; i < WAIT_MAX + 2; i++) begin
+      send(ev_post(M, idx_t'(i), 100), 0, o);
+      send(ev_ack(M, psn_t'(i + 1), msn_t'(i + 1), 0), 0, o);
+      if (i == 0) begin
+        settle();
+        first = cq_chain[M][0];
+      end
+    end
+    settle();
+    check(cq_chain[M].size() == 2 && cq_entry[first].confirms == WAIT_MAX &&
+              cq_entry[cq_chain[M][1]].confirms == 2,
+          $sformatf("%0d send-dones of one QP in %0d entries", WAIT_MAX + 2, cq_chain[M].size()));
+    check(new_at_max > 0, "a send-done at the count's maximum took a new entry");
+    $display("%0d send-dones of one QP waited in entries of %0d and %0d confirmations",
+             WAIT_MAX + 2, cq_entry[first].confirms, cq_entry[cq_chain[M][1]].confirms);
+    release_holds();
+    drain();
+    send(ev_flush(M), 0, o);
+    drain();
+  endtask
+
   // RANDOM PHASES
   task automatic random_phase(input int count, input int thresh, input int coalesce,
                               input int limit, input int base, input int mode);
@@ -1038,7 +1483,8 @@ module tb_pipeline;
     gen_instr_ready = 1;
     tmr_cmd_ready = 1;
     cq_req_ready = 1;
-    confirm_done = 1'b0;
+    confirm_done_valid = 1'b0;
+    confirm_done = '0;
     txn_rd_psn = '0;
     held = 1'b0;
     txn_exp = '0;
@@ -1053,7 +1499,11 @@ module tb_pipeline;
     test_timeouts();
     test_rto_cap();
     test_receiver();
+    test_held_send_done();
+    test_many_waiting();
+    test_merge_limit();
 
+    answer_slow = 3;
     random_phase(30000, 3, 4, 7, 128, 1);
     random_phase(20000, 1, 1, 2, 20000, 2);
     random_phase(20000, 63, 255, 15, 1, 1);
@@ -1066,13 +1516,21 @@ module tb_pipeline;
     if (same_qp_tight == 0) fail("no event followed its QP's return by one cycle");
     if (disp_low_cycles == 0) fail("output FIFOs never closed dispatch");
     if (send_done_waits == 0) fail("no send-done waited for its confirmation");
-    if (send_dones != confirms_taken) begin
-      fail($sformatf("%0d send-dones for %0d confirmations", send_dones, confirms_taken));
+    if (send_done_pushes != confirms_taken) begin
+      fail($sformatf("%0d send-dones for %0d confirmations", send_done_pushes, confirms_taken));
     end
+    if (cq_merges == 0) fail("no send-done joined a waiting one");
+    if (joined_answers == 0) fail("no answer covered several confirmations");
+    if (partial_answers == 0) fail("no answer covered part of a tag's confirmations");
+    if (reordered_answers == 0) fail("no answer passed an older tag");
+    if (merge_with_answer == 0) fail("no send-done joined an entry in the cycle of its answer");
     $display("events %0d instructions %0d timer commands %0d completion requests %0d", events_sent,
              gi_seen, tc_seen, cr_seen);
     $display("dispatch closed %0d cycles, tight returns %0d", disp_low_cycles, same_qp_tight);
-    $display("send-dones %0d, released by their confirmation %0d", send_dones, send_done_waits);
+    $display("send-dones %0d, released by their last answer %0d, merged %0d (%0d with an answer)",
+             send_done_pushes, send_done_waits, cq_merges, merge_with_answer);
+    $display("answers joined %0d, partial %0d, past an older tag %0d", joined_answers,
+             partial_answers, reordered_answers);
     if (errors == 0) $display("PASS");
     else $fatal(1, "%0d errors", errors);
     $finish;

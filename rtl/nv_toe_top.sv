@@ -168,7 +168,8 @@ module nv_toe_top
   nv_rcq_req_t    rcq_req;
   logic           flush_done_valid;
   qpn_t           flush_done_qpn;
-  logic           confirm_done;
+  logic           confirm_done_valid;
+  nv_confirm_t    confirm_done;
   logic           gen_dma_err_valid;
   nv_dma_err_t    gen_dma_err;
   logic           fence_req;
@@ -316,32 +317,33 @@ module nv_toe_top
   nv_pipeline #(
       .CFG(CFG)
   ) u_pipeline (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .csr            (csr),
-      .init_done      (pipe_init_done),
-      .ev_valid       (disp_valid),
-      .ev             (disp_ev),
-      .ret_valid      (ret_valid),
-      .ret_qpn        (ret_qpn),
-      .ret_last       (ret_last),
-      .disp_ok        (disp_ok),
-      .txn_rd_valid   (txn_rd_valid),
-      .txn_rd_qpn     (txn_rd_qpn),
-      .txn_rd_psn     (txn_rd_psn),
-      .held_qpn       (gen_held_qpn),
-      .held           (gen_held),
-      .gen_instr_valid(gen_instr_valid),
-      .gen_instr_ready(gen_instr_ready),
-      .gen_instr      (gen_instr),
-      .tmr_cmd_valid  (tmr_cmd_valid),
-      .tmr_cmd_ready  (tmr_cmd_ready),
-      .tmr_cmd        (tmr_cmd),
-      .cq_req_valid   (cq_req_valid),
-      .cq_req_ready   (cq_req_ready),
-      .cq_req         (cq_req),
-      .confirm_done   (confirm_done),
-      .cnt_inc        (pipe_cnt)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr               (csr),
+      .init_done         (pipe_init_done),
+      .ev_valid          (disp_valid),
+      .ev                (disp_ev),
+      .ret_valid         (ret_valid),
+      .ret_qpn           (ret_qpn),
+      .ret_last          (ret_last),
+      .disp_ok           (disp_ok),
+      .txn_rd_valid      (txn_rd_valid),
+      .txn_rd_qpn        (txn_rd_qpn),
+      .txn_rd_psn        (txn_rd_psn),
+      .held_qpn          (gen_held_qpn),
+      .held              (gen_held),
+      .gen_instr_valid   (gen_instr_valid),
+      .gen_instr_ready   (gen_instr_ready),
+      .gen_instr         (gen_instr),
+      .tmr_cmd_valid     (tmr_cmd_valid),
+      .tmr_cmd_ready     (tmr_cmd_ready),
+      .tmr_cmd           (tmr_cmd),
+      .cq_req_valid      (cq_req_valid),
+      .cq_req_ready      (cq_req_ready),
+      .cq_req            (cq_req),
+      .confirm_done_valid(confirm_done_valid),
+      .confirm_done      (confirm_done),
+      .cnt_inc           (pipe_cnt)
   );
 
   // TIMER
@@ -393,6 +395,7 @@ module nv_toe_top
       .tx_tlast          (tx_tlast),
       .flush_done_valid  (flush_done_valid),
       .flush_done_qpn    (flush_done_qpn),
+      .confirm_done_valid(confirm_done_valid),
       .confirm_done      (confirm_done),
       .dma_err_valid     (gen_dma_err_valid),
       .dma_err           (gen_dma_err),

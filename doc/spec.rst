@@ -562,20 +562,25 @@ length), header template (peer QPN, peer IP), pending resends (base PSN and
   finished. A first beat already offered stays on the stream until it is
   taken, as AXI4-Stream requires, so the frame at the head of the stream
   still leaves. That is at most one frame of the QP after the stop.
-- A GI_CONFIRM is applied as a GI_UPDATE. When it leaves T7, every resend
-  or probe of the QP ahead of it has committed its chunk or given up its
-  ID, and every one behind it sees the new bounds. ``nv_pkt_gen_done`` then
-  takes a snapshot of the read IDs of the QP whose resend read, of a PSN
-  below the confirmation's snd_una copy, has not fully returned, including a
-  chunk committing in that cycle. A resend at or above that PSN is left out,
-  because a confirmed message lies wholly below the cumulative PSN. ``confirm_done``
-  follows, in GI_CONFIRM order, once every ID of the snapshot has its data
-  back (the framer may still hold it). New-data reads are not waited for,
-  because their packets have not been sent when they are issued, so the peer
-  cannot have confirmed their message. Confirmations wait in a queue of 16
-  entries, as many as the pipeline's completion FIFO holds. A confirmation
-  held by a read delays the answers behind it, of every QP, by at most that
-  read's wait in the resend read queue and its host latency.
+- A GI_CONFIRM is applied as a GI_UPDATE. When it leaves T7, every op of
+  the QP ahead of it has committed its chunk or given up its ID, and every
+  one behind it sees the new bounds. ``nv_pkt_gen_done`` then takes a
+  snapshot of the read IDs of the QP whose payload read, of a PSN below the
+  confirmation's snd_una copy, has not fully returned, including a chunk
+  committing in that cycle. New-data reads count as well as resends and
+  probes, because a timeout may act while the QP's own new-data read is out,
+  and a probe of the same PSN then reaches the peer first. A read at or
+  above that PSN is left out, because a confirmed message lies wholly below
+  the cumulative PSN.
+- The GI_CONFIRM carries the tag of its send-done's entry in the pipeline's
+  completion buffer to T7. ``nv_pkt_gen_done`` keeps one entry per tag, 48
+  in all, as many as the completion buffer holds. A mark for a waiting tag
+  joins its entry, which then waits for the union of both snapshots and
+  counts one more confirmation. Once every read of an entry has returned
+  (the framer may still hold the data), the entry is answered as
+  ``confirm_done`` {tag, count} and closed. At most one entry is answered a
+  cycle, from a register, by rotating priority. Answers of different tags
+  follow no order, so a confirmation waits only for the reads of its own QP.
 - ``fence_req`` and ``fence_done`` as in placement, for payload reads.
 - A read with an error response reports ``dma_err`` for its QP and the packet
   is not sent. Such packets do not count in TX_NOT_READY.

@@ -9,8 +9,7 @@ module nv_pkt_gen
     parameter type tmpl_wr_t = nv_tmpl_wr_t,
     parameter type ar_t = nv_axi_a_t,
     parameter type r_t = nv_axi_r_t,
-    parameter type dma_err_t = nv_dma_err_t,
-    parameter int unsigned CONFIRM_DEPTH = SEND_DONE_DEPTH
+    parameter type dma_err_t = nv_dma_err_t
 ) (
     input  logic        clk,
     input  logic        rst_n,
@@ -53,13 +52,14 @@ module nv_pkt_gen
     output logic              tx_tlast,
 
     // Lifecycle
-    output logic     flush_done_valid,
-    output qpn_t     flush_done_qpn,
-    output logic     confirm_done,
-    output logic     dma_err_valid,
-    output dma_err_t dma_err,
-    input  logic     fence_req,
-    output logic     fence_done,
+    output logic        flush_done_valid,
+    output qpn_t        flush_done_qpn,
+    output logic        confirm_done_valid,
+    output nv_confirm_t confirm_done,
+    output logic        dma_err_valid,
+    output dma_err_t    dma_err,
+    input  logic        fence_req,
+    output logic        fence_done,
 
     output nv_cnt_vec_t cnt_inc,
     output logic        cnt_not_ready_drop
@@ -92,6 +92,7 @@ module nv_pkt_gen
   logic                          confirm_mark_valid;
   qpn_t                          confirm_mark_qpn;
   psn_t                          confirm_mark_una;
+  cq_tag_t                       confirm_mark_tag;
   logic                          retx_dropped;
 
   // TABLE TO LOCATE
@@ -115,6 +116,8 @@ module nv_pkt_gen
   logic                          ack_push_valid;
   logic                          ack_push_ready;
   nv_pg_ack_t                    ack_push;
+  logic         [       NID-1:0] id_busy;
+  qpn_t                          id_qpn             [NID];
   logic         [       NID-1:0] chunk_done;
   logic         [       NID-1:0] chunk_err;
   logic         [       NID-1:0] chunk_stop;
@@ -186,6 +189,7 @@ module nv_pkt_gen
       .confirm_mark_valid(confirm_mark_valid),
       .confirm_mark_qpn  (confirm_mark_qpn),
       .confirm_mark_una  (confirm_mark_una),
+      .confirm_mark_tag  (confirm_mark_tag),
       .retx_dropped      (retx_dropped)
   );
 
@@ -252,6 +256,8 @@ module nv_pkt_gen
       .stg_we           (stg_we),
       .stg_waddr        (stg_waddr),
       .stg_wdata        (stg_wdata),
+      .id_busy          (id_busy),
+      .id_qpn           (id_qpn),
       .chunk_done       (chunk_done),
       .chunk_err        (chunk_err),
       .chunk_stop       (chunk_stop),
@@ -268,17 +274,20 @@ module nv_pkt_gen
   );
 
   nv_pkt_gen_done #(
-      .CFG  (CFG),
-      .DEPTH(CONFIRM_DEPTH)
+      .CFG(CFG)
   ) u_done (
       .clk               (clk),
       .rst_n             (rst_n),
       .commit_valid      (commit_valid),
       .commit            (commit),
+      .id_busy           (id_busy),
+      .id_qpn            (id_qpn),
       .chunk_done        (chunk_done),
       .confirm_mark_valid(confirm_mark_valid),
       .confirm_mark_qpn  (confirm_mark_qpn),
       .confirm_mark_una  (confirm_mark_una),
+      .confirm_mark_tag  (confirm_mark_tag),
+      .confirm_done_valid(confirm_done_valid),
       .confirm_done      (confirm_done)
   );
 

@@ -58,7 +58,9 @@ module nv_pkt_gen_read
     output stg_addr_t              stg_waddr,
     output logic      [DATA_W-1:0] stg_wdata,
 
-    // Chunk state for the framer
+    // Chunk state for the framer and the confirmations
+    output logic     [NID-1:0] id_busy,
+    output qpn_t               id_qpn      [NID],
     output logic     [NID-1:0] chunk_done,
     output logic     [NID-1:0] chunk_err,
     output logic     [NID-1:0] chunk_stop,
@@ -207,10 +209,8 @@ module nv_pkt_gen_read
   end
 
   // PER-ID STATE
-  qpn_t                id_qpn      [NID];
   line_cnt_t           id_lines    [NID];
   line_cnt_t           id_count    [NID];
-  logic      [NID-1:0] id_busy;
   logic      [NID-1:0] id_err_seen;
   logic      [NID-1:0] id_fenced;
   logic      [NID-1:0] freed;

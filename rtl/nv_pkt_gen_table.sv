@@ -66,6 +66,7 @@ module nv_pkt_gen_table
     output logic         confirm_mark_valid,
     output qpn_t         confirm_mark_qpn,
     output psn_t         confirm_mark_una,
+    output cq_tag_t      confirm_mark_tag,
     output logic         retx_dropped
 );
 
@@ -96,6 +97,7 @@ module nv_pkt_gen_table
     msn_t               msn;
     slot_t              slot;
     mtu_log_t           mtu_log;
+    cq_tag_t            tag;
     sack_t              mask;          // based at psn_a
     logic               rebase_up;     // mask moves to higher bits
     logic               rebase_down;
@@ -123,6 +125,7 @@ module nv_pkt_gen_table
     logic               has_id;
     read_id_t           read_id;
     psn_t               open_psn;
+    cq_tag_t            tag;
     logic [HIGH_W-1:0]  una_carry;   // upper bits of una plus one
   } t2_t;
 
@@ -309,6 +312,7 @@ module nv_pkt_gen_table
     t1.msn          <= instr.msn;
     t1.slot         <= instr.slot;
     t1.mtu_log      <= instr.mtu_log;
+    t1.tag          <= instr.tag;
     t1.mask         <= instr.mask;
     t1.rebase_up    <= rebase_up;
     t1.rebase_down  <= rebase_down;
@@ -530,6 +534,7 @@ module nv_pkt_gen_table
     t2.has_id     <= t1.has_id || retx_reserve_fast;
     t2.read_id    <= t1.has_id ? t1.read_id : retx_free_first;
     t2.open_psn   <= t1.psn_a;
+    t2.tag        <= t1.tag;
     t2.una_carry  <= n_ctl.una[PSN_W-1:SHIFT_W] + 1'b1;
     t2_lanes      <= f_lanes;
     wb_ctl        <= t2.ctl;
@@ -633,6 +638,7 @@ module nv_pkt_gen_table
       .t2_ctl            (t2.ctl),
       .t2_next           (t2.next),
       .t2_open_psn       (t2.open_psn),
+      .t2_tag            (t2.tag),
       .t2_has_id         (t2.has_id),
       .t2_read_id        (t2.read_id),
       .loc_found         (loc_found),
@@ -658,6 +664,7 @@ module nv_pkt_gen_table
       .confirm_mark_valid(confirm_mark_valid),
       .confirm_mark_qpn  (confirm_mark_qpn),
       .confirm_mark_una  (confirm_mark_una),
+      .confirm_mark_tag  (confirm_mark_tag),
       .retx_dropped      (retx_dropped)
   );
 

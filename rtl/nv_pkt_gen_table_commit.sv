@@ -20,6 +20,7 @@ module nv_pkt_gen_table_commit
     input nv_pg_ctl_t           t2_ctl,
     input nv_pg_next_t          t2_next,
     input psn_t                 t2_open_psn,
+    input cq_tag_t              t2_tag,
     input logic                 t2_has_id,
     input read_id_t             t2_read_id,
 
@@ -53,6 +54,7 @@ module nv_pkt_gen_table_commit
     output logic         confirm_mark_valid,
     output qpn_t         confirm_mark_qpn,
     output psn_t         confirm_mark_una,
+    output cq_tag_t      confirm_mark_tag,
     output logic         retx_dropped
 );
 
@@ -73,6 +75,7 @@ module nv_pkt_gen_table_commit
     nv_pg_ctl_t  ctl;       // una follows later writes
     nv_pg_next_t next;      // follows every earlier T7 write
     psn_t        open_psn;
+    cq_tag_t     tag;       // GI_CONFIRM: completion buffer entry of its send-done
     logic        has_id;
     read_id_t    read_id;
   } shadow_t;
@@ -96,6 +99,7 @@ module nv_pkt_gen_table_commit
     t3_in.ctl      = t2_ctl;
     t3_in.next     = (t7_write && (t7_qpn == t2_qpn)) ? t7_next : t2_next;
     t3_in.open_psn = t2_open_psn;
+    t3_in.tag      = t2_tag;
     t3_in.has_id   = t2_has_id;
     t3_in.read_id  = t2_read_id;
   end
@@ -233,6 +237,7 @@ module nv_pkt_gen_table_commit
   assign confirm_mark_valid = s7_valid && (s7.kind == OPK_CONFIRM);
   assign confirm_mark_qpn   = qpn_t'(s7.qpn);
   assign confirm_mark_una   = s7.ctl.una;
+  assign confirm_mark_tag   = s7.tag;
 
 `ifndef SYNTHESIS
   a_data_lane_found :

@@ -15,7 +15,7 @@ module nv_pkt_gen_table_intake
     // Instructions
     input  logic       instr_valid,
     output logic       instr_ready,
-    // The PSNs, slot and MTU of table instructions are taken at T1.
+    // The PSNs, slot, MTU and tag of table instructions are taken at T1.
     /* verilator lint_off UNUSEDSIGNAL */
     input  instr_t     instr,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -76,7 +76,8 @@ module tb_pktgen;
   logic                       tx_tlast;
   logic                       flush_done_valid;
   qpn_t                       flush_done_qpn;
-  logic                       confirm_done;
+  logic                       confirm_done_valid;
+  nv_confirm_t                confirm_done;
   logic                       dma_err_valid;
   nv_dma_err_t                dma_err;
   logic                       fence_req;
@@ -118,6 +119,7 @@ module tb_pktgen;
       .tx_tlast        (tx_tlast),
       .flush_done_valid(flush_done_valid),
       .flush_done_qpn  (flush_done_qpn),
+      .confirm_done_valid(confirm_done_valid),
       .confirm_done    (confirm_done),
       .dma_err_valid   (dma_err_valid),
       .dma_err         (dma_err),
@@ -164,6 +166,12 @@ module tb_pktgen;
   logic        [63:0] err_lo = '0;
   logic        [63:0] err_hi = '0;
 
+  // The first read of each buffer listed here is answered slow_min to slow_max cycles late.
+  logic        [63:0] slow_lo        [$];
+  logic        [63:0] slow_hi        [$];
+  int                 slow_min = 900;
+  int                 slow_max = 1500;
+
   // REFERENCE MODEL STATE
   bit                 q_used         [MAXQ];
   bit                 q_open         [MAXQ];
@@ -185,6 +193,8 @@ module tb_pktgen;
   longint             q_open_ticket  [MAXQ];
   int                 q_pending      [MAXQ];
   msg_t               q_msgs         [MAXQ]             [$];
+  msg_t               q_unconf       [MAXQ]             [$];  // posted and not yet confirmed
+  int unsigned        q_buf_page     [MAXQ];  // next free page of the random phase's buffers
   int                 resend_exp     [longint unsigned];
   int                 qidx_of        [int unsigned];
   ack_t               ack_exp        [   $];
@@ -558,16 +568,19 @@ module tb_pktgen;
     q_skip_n[idx]    = 0;
     q_pending[idx]   = 0;
     q_msgs[idx].delete();
+    q_unconf[idx].delete();
     q_open_ticket[idx] = post_instr(x);
     if (!hold_back) wait_item(q_open_ticket[idx]);
   endtask
 
-  // Oldest messages leave the SQ once every PSN of theirs and the probe target are behind una.
+  // Oldest messages leave the SQ once every PSN of theirs and the probe target are behind una
+  // and have been sent as new data. A GI_CONFIRM may pass PSNs not yet sent.
   function automatic void retire_msgs(input int idx);
     while (q_msgs[idx].size() != 0) begin
       msg_t m;
       m = q_msgs[idx][0];
       if (pdist(q_una[idx], m.start) <= m.npkts || pbefore(q_una[idx], m.start)) break;
+      if (pbefore(q_next_new[idx], padd(m.start, m.npkts))) break;
       if (q_probe_out[idx] && (pdist(q_probe_psn[idx], m.start) < m.npkts)) break;
       void'(q_msgs[idx].pop_front());
     end
@@ -595,6 +608,7 @@ module tb_pktgen;
       void'(queue_item(it));
     end
     q_msgs[idx].push_back(m);
+    q_unconf[idx].push_back(m);
     q_snd_end[idx]  = padd(q_snd_end[idx], m.npkts);
     q_msn_next[idx] = (q_msn_next[idx] + 1) & 32'hFFFF;
     q_sq_next[idx]++;
@@ -634,6 +648,220 @@ module tb_pktgen;
   task automatic update(input int idx, input int unsigned una_new, input int unsigned base,
                         input logic [63:0] mask);
     send(update_instr(idx, una_new, base, mask));
+  endtask
+
+  // CONFIRMATIONS BY TAG
+  // Each GI_CONFIRM goes under a tag of the pipeline's completion buffer and takes over the
+  // QP's messages that lie wholly below its una. An answer {tag, count} closes the oldest count
+  // GI_CONFIRMs of the tag, each after its mark at T7 and with no read of its messages
+  // outstanding that was issued by the mark. A GI_CONFIRM joins its QP's latest tag while that
+  // tag is unanswered, as the pipeline merges send-dones.
+  localparam int MARK_CYCLES = 7;  // GI_CONFIRM taken to its mark at T7
+  localparam int NTAG = CQ_REQ_DEPTH;
+  localparam int MERGE_MAX = 16;  // confirmations the pipeline merges into one entry
+
+  typedef struct {
+    longint serial;
+    int     idx;
+    longint ticket;
+  } confirm_t;
+
+  typedef struct {
+    longint      serial;
+    logic [63:0] lo;
+    logic [63:0] hi;
+  } confirm_range_t;
+
+  typedef struct {
+    logic [63:0] lo;
+    logic [63:0] hi;
+    longint      issued;
+    longint      returned;  // -1 while outstanding
+  } read_t;
+
+  confirm_t       tag_q             [NTAG][$];  // sent and not yet answered
+  int             q_tag             [MAXQ];  // tag of the QP's latest GI_CONFIRM
+  confirm_range_t confirm_ranges    [$];
+  read_t          reads_out         [  64][$];
+  read_t          read_log          [$];  // returned reads, while read_log_on is set
+  bit             read_log_on = 1'b0;
+  read_t          reads_found       [$];
+  longint         confirms_sent = 0;
+  longint         confirms_answered = 0;
+  longint         answers = 0;
+  longint         answers_joined = 0;  // answers of more than one confirmation
+  longint         answers_early = 0;  // answers ahead of an older unanswered GI_CONFIRM
+  longint         marks_on_answer = 0;  // marks in the cycle their tag was picked for an answer
+  longint         answer_cycle      [longint];  // by serial
+  int             answer_count      [longint];
+  longint         confirm_mark      [longint];
+
+  function automatic bit overlaps(input read_t rd, input logic [63:0] lo, input logic [63:0] hi);
+    return (rd.lo < hi) && (lo < rd.hi);
+  endfunction
+
+  function automatic void answer(input int tag, input int count);
+    if (count == 0) begin
+      $error("answer of tag %0d with no confirmation", tag);
+      errors++;
+    end
+    answers++;
+    if (count > 1) answers_joined++;
+    if (tag_q[tag].size() != 0) begin
+      for (int t = 0; t < NTAG; t++) begin
+        if ((tag_q[t].size() != 0) && (tag_q[t][0].serial < tag_q[tag][0].serial)) begin
+          answers_early++;
+          break;
+        end
+      end
+    end
+    for (int n = 0; n < count; n++) begin
+      confirm_t c;
+      longint   mark;
+      if (tag_q[tag].size() == 0) begin
+        $error("tag %0d answered for %0d confirmations, %0d of them never sent", tag, count,
+               count - n);
+        errors++;
+        return;
+      end
+      c = tag_q[tag].pop_front();
+      mark = (items_done > c.ticket) ? accept_cycle[c.ticket] + MARK_CYCLES : cycle;
+      if (mark >= cycle) begin
+        $error("GI_CONFIRM %0d of QP %0d answered at cycle %0d, before its mark", c.serial,
+               q_qpn[c.idx], cycle);
+        errors++;
+      end
+      for (int i = confirm_ranges.size() - 1; i >= 0; i--) begin
+        if (confirm_ranges[i].serial == c.serial) begin
+          for (int id = 0; id < 64; id++) begin
+            for (int k = 0; k < reads_out[id].size(); k++) begin
+              if ((reads_out[id][k].issued <= mark) &&
+                  overlaps(reads_out[id][k], confirm_ranges[i].lo, confirm_ranges[i].hi)) begin
+                $error("GI_CONFIRM %0d of QP %0d answered at cycle %0d with the read at %h on ID %0h, issued at %0d before its mark, outstanding",
+                       c.serial, q_qpn[c.idx], cycle, reads_out[id][k].lo, id,
+                       reads_out[id][k].issued);
+                errors++;
+              end
+            end
+          end
+          confirm_ranges.delete(i);
+        end
+      end
+      confirm_mark[c.serial] = mark;
+      answer_cycle[c.serial] = cycle;
+      answer_count[c.serial] = count;
+      confirms_answered++;
+    end
+  endfunction
+
+  // An answer is checked against the reads before a last beat of the same cycle is counted.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ar_valid && ar_ready) begin
+        read_t rd;
+        rd.lo       = ar.addr;
+        rd.hi       = ar.addr + 64'(ar.len + 1) * 128;
+        rd.issued   = cycle;
+        rd.returned = -1;
+        reads_out[int'(ar.id)].push_back(rd);
+      end
+      if (confirm_done_valid) answer(int'(confirm_done.tag), int'(confirm_done.count));
+      if ((dut.u_done.mark_hit & dut.u_done.grant) != '0) marks_on_answer++;
+      if (r_valid && r_ready && r.last && (reads_out[int'(r.id)].size() != 0)) begin
+        read_t rd;
+        rd = reads_out[int'(r.id)].pop_front();
+        rd.returned = cycle;
+        if (read_log_on) read_log.push_back(rd);
+      end
+    end
+  end
+
+  // Reads overlapping [lo, hi), returned or not, in issue order, into reads_found
+  function automatic int find_reads(input logic [63:0] lo, input logic [63:0] hi);
+    reads_found.delete();
+    foreach (read_log[i]) begin
+      if (overlaps(read_log[i], lo, hi)) reads_found.push_back(read_log[i]);
+    end
+    for (int id = 0; id < 64; id++) begin
+      for (int k = 0; k < reads_out[id].size(); k++) begin
+        if (overlaps(reads_out[id][k], lo, hi)) reads_found.push_back(reads_out[id][k]);
+      end
+    end
+    for (int i = 1; i < reads_found.size(); i++) begin
+      for (int j = i; (j > 0) && (reads_found[j].issued < reads_found[j-1].issued); j--) begin
+        read_t swap;
+        swap              = reads_found[j];
+        reads_found[j]    = reads_found[j-1];
+        reads_found[j-1]  = swap;
+      end
+    end
+    return reads_found.size();
+  endfunction
+
+  // The QP's latest tag while it is unanswered and not full, if merge is set, else a free tag
+  // at random, or -1 when none is free
+  function automatic int pick_tag(input int idx, input bit merge);
+    int free[$];
+    int tag;
+    tag = q_tag[idx];
+    if (merge && (tag >= 0) && (tag_q[tag].size() != 0) && (tag_q[tag].size() < MERGE_MAX) &&
+        (tag_q[tag][$].idx == idx)) begin
+      return tag;
+    end
+    for (int t = 0; t < NTAG; t++) begin
+      if (tag_q[t].size() == 0) free.push_back(t);
+    end
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(0, free.size() - 1)];
+  endfunction
+
+  // GI_CONFIRM: a GI_UPDATE that also confirms the messages below una_new
+  task automatic confirm(input int idx, input int unsigned una_new, input int unsigned base,
+                         input logic [63:0] mask, input int tag, output longint serial);
+    nv_gen_instr_t x;
+    confirm_t      c;
+    x = update_instr(idx, una_new, base, mask);
+    if (tag < 0) begin
+      $error("no free tag for a GI_CONFIRM of QP %0d", q_qpn[idx]);
+      errors++;
+      serial = -1;
+      send(x);
+      return;
+    end
+    x.op     = GI_CONFIRM;
+    x.tag    = cq_tag_t'(tag);
+    serial   = confirms_sent;
+    c.serial = serial;
+    c.idx    = idx;
+    confirms_sent++;
+    for (int i = q_unconf[idx].size() - 1; i >= 0; i--) begin
+      msg_t m;
+      m = q_unconf[idx][i];
+      if (!pbefore(una_new, padd(m.start, m.npkts))) begin
+        if (m.len != 0) begin
+          confirm_range_t range;
+          range.serial = serial;
+          range.lo     = m.addr;
+          range.hi     = m.addr + 64'(m.len);
+          confirm_ranges.push_back(range);
+        end
+        q_unconf[idx].delete(i);
+      end
+    end
+    c.ticket = post_instr(x);
+    tag_q[tag].push_back(c);
+    q_tag[idx] = tag;
+    if (!hold_back || ($urandom_range(0, 3) == 0)) wait_item(c.ticket);
+  endtask
+
+  task automatic wait_answer(input longint serial, input int limit_cycles);
+    longint start;
+    start = cycle;
+    while (!answer_cycle.exists(serial) && (cycle - start < limit_cycles)) @(posedge clk);
+    if (!answer_cycle.exists(serial)) begin
+      $error("GI_CONFIRM %0d not answered within %0d cycles", serial, limit_cycles);
+      errors++;
+    end
   endtask
 
   // Nearest outstanding resend at or above una
@@ -681,6 +909,16 @@ module tb_pktgen;
         j   = $urandom_range(0, sent - 1);
         psn = padd(base, j);
         if (pbefore(psn, una_new) || !resend_exp.exists(rkey(idx, psn))) mask[j] = 1'b1;
+      end
+    end
+    // A GI_CONFIRM also ends a pending probe below una, so it goes only without one.
+    if (!q_probe_out[idx] && ($urandom_range(0, 2) == 0)) begin
+      int tag;
+      tag = pick_tag(idx, $urandom_range(0, 1));
+      if (tag >= 0) begin
+        longint serial;
+        confirm(idx, una_new, base, mask, tag, serial);
+        return;
       end
     end
     update(idx, una_new, base, mask);
@@ -738,8 +976,8 @@ module tb_pktgen;
     logic [63:0] addr;
     int unsigned mtu;
     mtu = mtu_of(idx);
-    addr = (64'(idx + 1) << 36) + 64'({$urandom_range(0, 255), 12'h000}) +
-        64'($urandom_range(0, 4095));
+    // Buffers of a QP never share a page, so that a read belongs to one message.
+    addr = (64'(idx + 1) << 36) + 64'({q_buf_page[idx], 12'h000}) + 64'($urandom_range(0, 4095));
     case ($urandom_range(
         0, 9
     ))
@@ -754,6 +992,11 @@ module tb_pktgen;
       default: len = $urandom_range(1, 20000);
     endcase
     if (pdist(q_snd_end[idx], q_una[idx]) > 3000) return;
+    q_buf_page[idx] = 32'((addr + 64'(len) - (64'(idx + 1) << 36)) >> 12) + 1;
+    if ((len != 0) && ($urandom_range(0, 7) == 0)) begin
+      slow_lo.push_back(addr);
+      slow_hi.push_back(addr + 64'(len));
+    end
     post(idx, len, addr);
   endtask
 
@@ -864,6 +1107,14 @@ module tb_pktgen;
         b.beat   = 0;
         b.issued = cycle;
         b.ready  = cycle + $urandom_range(lat_min, lat_max);
+        for (int i = 0; i < slow_lo.size(); i++) begin
+          if ((64'(ar.addr) < slow_hi[i]) && (slow_lo[i] < 64'(ar.addr) + 64'(ar.len + 1) * 128)) begin
+            b.ready = cycle + $urandom_range(slow_min, slow_max);
+            slow_lo.delete(i);
+            slow_hi.delete(i);
+            break;
+          end
+        end
         if (bursts[id].size() != 0 && b.ready < bursts[id][$].ready) b.ready = bursts[id][$].ready;
         bursts[id].push_back(b);
         outstanding_ars++;
@@ -1917,20 +2168,17 @@ module tb_pktgen;
   endtask
 
 
-  // CONFIRMATION AGAINST RESEND READS
+  // CONFIRMATION AGAINST A PROBE READ
   // A confirmation of every message of a QP meets a probe of its last PSN, either after the
   // probe's read has been issued (0 to 40 cycles later) or while the probe is still pending or
-  // in the table pipeline. confirm_done stands for the send-done. When it leaves, no read of
-  // the confirmed buffer may be outstanding, and none may be issued after it.
+  // in the table pipeline. No read of the confirmed buffer may be issued after the answer.
   logic   [63:0] watch_lo = '0;
   logic   [63:0] watch_hi = '0;
   bit            watch_on = 1'b0;
-  bit            watch_closed = 1'b0;  // confirm_done has left
+  longint        watch_serial = -1;
   bit            watch_flags       [64][$];
   int            watch_out = 0;  // reads of the buffer outstanding
   int            watch_issued = 0;
-  longint        confirms_sent = 0;
-  longint        confirms_done = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1942,28 +2190,14 @@ module tb_pktgen;
         if (hit) begin
           watch_out++;
           watch_issued++;
-          if (watch_closed) begin
-            $error("read of a confirmed buffer at %h issued after its confirm_done", ar.addr);
+          if (answer_cycle.exists(watch_serial) && (answer_cycle[watch_serial] < cycle)) begin
+            $error("read of a confirmed buffer at %h issued after its answer", ar.addr);
             errors++;
           end
         end
       end
       if (r_valid && r_ready && r.last && (watch_flags[int'(r.id)].size() != 0)) begin
         if (watch_flags[int'(r.id)].pop_front()) watch_out--;
-      end
-      if (confirm_done) begin
-        confirms_done++;
-        if (confirms_done > confirms_sent) begin
-          $error("confirm_done without a GI_CONFIRM");
-          errors++;
-        end
-        if (watch_on) begin
-          if (watch_out != 0) begin
-            $error("confirm_done with %0d reads of the confirmed buffer outstanding", watch_out);
-            errors++;
-          end
-          watch_closed = 1'b1;
-        end
       end
     end
   end
@@ -1983,9 +2217,8 @@ module tb_pktgen;
       int unsigned   len;
       int unsigned   psn;
       logic   [63:0] addr;
-      longint        ticket;
       longint        start;
-      longint        done_before;
+      longint        serial;
       nv_gen_instr_t x;
       bit            after_issue;
       len  = $urandom_range(1, 4096);
@@ -2010,7 +2243,7 @@ module tb_pktgen;
       watch_hi     = addr + 64'(len);
       watch_out    = 0;
       watch_issued = 0;
-      watch_closed = 1'b0;
+      watch_serial = -1;
       watch_on     = 1'b1;
       x            = blank(GI_PROBE, idx);
       x.psn_a      = psn_t'(psn);
@@ -2024,22 +2257,11 @@ module tb_pktgen;
       end else begin
         idle($urandom_range(0, 8));
       end
-      x       = blank(GI_CONFIRM, idx);
-      x.psn_a = psn_t'(q_una[idx]);
-      x.psn_b = psn_t'(q_limit[idx]);
-      x.psn_c = psn_t'(q_una[idx]);
-      done_before = confirms_done;
-      confirms_sent++;
-      ticket = post_instr(x);
-      wait_item(ticket);
+      watch_serial = confirms_sent;
+      confirm(idx, q_una[idx], q_una[idx], '0, pick_tag(idx, 1'b0), serial);
       if (watch_out != 0) races++;
       if (watch_issued == 0) early++;
-      start = cycle;
-      while ((confirms_done == done_before) && (cycle - start < 5000)) @(posedge clk);
-      if (confirms_done == done_before) begin
-        $error("no confirm_done for QP %0d within 5000 cycles", q_qpn[idx]);
-        errors++;
-      end
+      wait_answer(serial, 5000);
 
       // A probe not read by now was dropped at issue.
       idle(1200);
@@ -2061,6 +2283,368 @@ module tb_pktgen;
              rounds, races, early, probes_sent, probes_dropped);
     if ((races == 0) || (early == 0)) begin
       $error("confirmation race not reached both ways");
+      errors++;
+    end
+  endtask
+
+  function automatic bit reads_back(input logic [63:0] lo, input logic [63:0] hi);
+    if (find_reads(lo, hi) == 0) return 1'b0;
+    foreach (reads_found[i]) begin
+      if (reads_found[i].returned < 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_sent(input int idx);
+    longint start;
+    start = cycle;
+    while (((q_next_new[idx] != q_snd_end[idx]) || (q_pending[idx] != 0)) &&
+           (cycle - start < 5000)) begin
+      @(posedge clk);
+    end
+    if ((q_next_new[idx] != q_snd_end[idx]) || (q_pending[idx] != 0)) begin
+      $error("QP %0d left frames unsent within 5000 cycles", q_qpn[idx]);
+      errors++;
+    end
+  endtask
+
+  // FIRST READ OVERTAKEN BY A PROBE
+  // The new-data read of a one-packet message is held by host memory. A probe of its PSN is
+  // read and returned meanwhile, and a GI_CONFIRM past the PSN follows. The answer must wait
+  // for the last beat of the new-data read. The probe's frame leaves first, so the model takes
+  // it for the new data and the later frame for the resend, which leaves the totals unchanged.
+  task automatic phase_confirm_overtake(input int idx, input int rounds);
+    int corners;
+    corners = 0;
+    lat_min = 20;
+    lat_max = 60;
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned   len;
+      int unsigned   psn;
+      logic   [63:0] addr;
+      logic   [63:0] end_addr;
+      longint        serial;
+      longint        start;
+      nv_gen_instr_t x;
+      len      = $urandom_range(1, 4096);
+      addr     = 64'h8_0000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4096 - len));
+      end_addr = addr + 64'(len);
+      open_qp(idx, $urandom() & PSN_MASK, 12);
+      slow_lo.push_back(addr);
+      slow_hi.push_back(end_addr);
+      read_log.delete();
+      read_log_on = 1'b1;
+      post(idx, len, addr);
+      start = cycle;
+      while ((find_reads(addr, end_addr) == 0) && (cycle - start < 2000)) @(posedge clk);
+      idle($urandom_range(10, 40));
+
+      // Probe of the message's PSN while the new-data read is out
+      psn              = pdist(q_snd_end[idx], 1);
+      q_probe_out[idx] = 1'b1;
+      q_probe_psn[idx] = psn;
+      resend_exp[rkey(idx, psn)] = 1;
+      q_pending[idx]++;
+      x       = blank(GI_PROBE, idx);
+      x.psn_a = psn_t'(psn);
+      send(x);
+      start = cycle;
+      while (!((find_reads(addr, end_addr) >= 2) && (reads_found[1].returned >= 0)) &&
+             (cycle - start < 2000)) begin
+        @(posedge clk);
+      end
+      idle($urandom_range(0, 20));
+
+      // Confirmation past the PSN
+      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, pick_tag(idx, 1'b0), serial);
+      wait_answer(serial, 5000);
+      wait_sent(idx);
+
+      // The probe read issued and returned, and the mark taken, while the new-data read was out
+      if (find_reads(addr, end_addr) != 2) begin
+        $error("overtake round %0d: %0d reads of the buffer, expected 2", round,
+               reads_found.size());
+        errors++;
+      end else if (answer_cycle.exists(serial)) begin
+        read_t first;
+        read_t second;
+        first  = reads_found[0];
+        second = reads_found[1];
+        if ((second.returned >= 0) && (second.returned < first.returned) &&
+            (confirm_mark[serial] < first.returned)) begin
+          corners++;
+          if (answer_cycle[serial] <= first.returned) begin
+            $error("overtake round %0d: answered at %0d, new-data read's last beat at %0d", round,
+                   answer_cycle[serial], first.returned);
+            errors++;
+          end
+        end else begin
+          $error("overtake round %0d: reads issued at %0d and %0d returned at %0d and %0d, mark at %0d",
+                 round, first.issued, second.issued, first.returned, second.returned,
+                 confirm_mark[serial]);
+          errors++;
+        end
+      end
+      read_log_on = 1'b0;
+      close_qp(idx);
+    end
+    lat_min = 8;
+    lat_max = 60;
+    $display("first read overtaken by a probe: %0d rounds, %0d with the probe read back and the GI_CONFIRM marked while the new-data read was out",
+             rounds, corners);
+    if (corners == 0) begin
+      $error("probe never overtook a held new-data read");
+      errors++;
+    end
+  endtask
+
+  // ANSWERS OUT OF ORDER
+  // QP a's confirmation waits for a's held new-data read. QP b's follows it under another tag,
+  // with every read of b back, and must be answered first, while a's read is still out.
+  task automatic phase_confirm_order(input int a, input int b, input int rounds);
+    int corners;
+    corners = 0;
+    lat_min = 20;
+    lat_max = 60;
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned        len_a;
+      int unsigned        len_b;
+      logic        [63:0] addr_a;
+      logic        [63:0] addr_b;
+      longint             serial_a;
+      longint             serial_b;
+      longint             start;
+      len_a  = $urandom_range(1, 8192);
+      len_b  = $urandom_range(1, 8192);
+      addr_a = 64'h8_1000_0000 + 64'(round) * 64'h4000 + 64'($urandom_range(0, 4095));
+      addr_b = 64'h8_2000_0000 + 64'(round) * 64'h4000 + 64'($urandom_range(0, 4095));
+      open_qp(a, $urandom() & PSN_MASK, 12);
+      open_qp(b, $urandom() & PSN_MASK, 12);
+      slow_lo.push_back(addr_a);
+      slow_hi.push_back(addr_a + 64'(len_a));
+      read_log.delete();
+      read_log_on = 1'b1;
+      post(a, len_a, addr_a);
+      start = cycle;
+      while ((find_reads(addr_a, addr_a + 64'(len_a)) == 0) && (cycle - start < 2000)) begin
+        @(posedge clk);
+      end
+      // b's frames wait behind a's held data in the framer, but its reads are back.
+      post(b, len_b, addr_b);
+      start = cycle;
+      while (!reads_back(addr_b, addr_b + 64'(len_b)) && (cycle - start < 3000)) @(posedge clk);
+
+      confirm(a, q_snd_end[a], q_snd_end[a], '0, pick_tag(a, 1'b0), serial_a);
+      confirm(b, q_snd_end[b], q_snd_end[b], '0, pick_tag(b, 1'b0), serial_b);
+      wait_answer(serial_b, 5000);
+      wait_answer(serial_a, 5000);
+      wait_sent(a);
+      wait_sent(b);
+
+      if (answer_cycle.exists(serial_a) && answer_cycle.exists(serial_b)) begin
+        read_t held_read;
+        void'(find_reads(addr_a, addr_a + 64'(len_a)));
+        held_read = reads_found[0];
+        if ((answer_cycle[serial_b] < held_read.returned) &&
+            (confirm_mark[serial_a] < held_read.returned)) begin
+          corners++;
+        end else begin
+          $error("order round %0d: QP %0d answered at %0d, QP %0d at %0d, held read back at %0d",
+                 round, q_qpn[b], answer_cycle[serial_b], q_qpn[a], answer_cycle[serial_a],
+                 held_read.returned);
+          errors++;
+        end
+      end
+      read_log_on = 1'b0;
+      close_qp(a);
+      close_qp(b);
+    end
+    lat_min = 8;
+    lat_max = 60;
+    $display("answers out of order: %0d rounds, %0d with the later tag answered while the earlier one's read was out",
+             rounds, corners);
+    if (corners == 0) begin
+      $error("no later tag answered ahead of an earlier one");
+      errors++;
+    end
+  endtask
+
+  // CONFIRMATIONS JOINED UNDER ONE TAG
+  // Three GI_CONFIRMs of one QP go under one tag while its held new-data reads are out, the
+  // first past message 1, the others past message 2. Each mark joins the waiting entry, so one
+  // answer carries all three, after both reads have returned.
+  task automatic phase_confirm_join(input int idx, input int rounds);
+    int corners;
+    corners = 0;
+    lat_min = 20;
+    lat_max = 60;
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned        len_1;
+      int unsigned        len_2;
+      logic        [63:0] addr_1;
+      logic        [63:0] addr_2;
+      longint             serial    [3];
+      longint             start;
+      int                 tag;
+      len_1  = $urandom_range(1, 4096);
+      len_2  = $urandom_range(1, 4096);
+      addr_1 = 64'h8_3000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4095));
+      addr_2 = 64'h8_4000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4095));
+      open_qp(idx, $urandom() & PSN_MASK, 12);
+      slow_lo.push_back(addr_1);
+      slow_hi.push_back(addr_1 + 64'(len_1));
+      slow_lo.push_back(addr_2);
+      slow_hi.push_back(addr_2 + 64'(len_2));
+      read_log.delete();
+      read_log_on = 1'b1;
+      post(idx, len_1, addr_1);
+      start = cycle;
+      while ((find_reads(addr_1, addr_1 + 64'(len_1)) == 0) && (cycle - start < 2000)) begin
+        @(posedge clk);
+      end
+      tag = pick_tag(idx, 1'b0);
+      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, tag, serial[0]);
+      post(idx, len_2, addr_2);
+      start = cycle;
+      while ((find_reads(addr_2, addr_2 + 64'(len_2)) == 0) && (cycle - start < 2000)) begin
+        @(posedge clk);
+      end
+      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, tag, serial[1]);
+      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, tag, serial[2]);
+      for (int n = 0; n < 3; n++) wait_answer(serial[n], 5000);
+      wait_sent(idx);
+
+      if (answer_cycle.exists(serial[2])) begin
+        read_t held_read;
+        void'(find_reads(addr_1, addr_1 + 64'(len_1)));
+        held_read = reads_found[0];
+        if (confirm_mark[serial[2]] < held_read.returned) begin
+          corners++;
+          for (int n = 0; n < 3; n++) begin
+            if (answer_count.exists(serial[n]) && (answer_count[serial[n]] != 3)) begin
+              $error("join round %0d: GI_CONFIRM %0d of tag %0d answered with count %0d, expected 3",
+                     round, n, tag, answer_count[serial[n]]);
+              errors++;
+            end
+          end
+        end else begin
+          $error("join round %0d: last mark at %0d, after the held read's last beat at %0d", round,
+                 confirm_mark[serial[2]], held_read.returned);
+          errors++;
+        end
+      end
+      read_log_on = 1'b0;
+      close_qp(idx);
+    end
+    lat_min = 8;
+    lat_max = 60;
+    $display("confirmations joined: %0d rounds, %0d with three marks joined under one tag",
+             rounds, corners);
+    if (corners == 0) begin
+      $error("no confirmations joined under one tag");
+      errors++;
+    end
+  endtask
+
+  // CONFIRMATIONS OF SEVERAL QPS AT ONCE
+  // Four QPs send one-packet messages side by side. The first read of a buffer is held in one
+  // message of two, and a probe of its PSN then overtakes it in one round of two. The
+  // GI_CONFIRM past the message goes with the probe read back, with the new data back, or
+  // while the new-data read may still be out, under the QP's waiting tag or a free one, and at
+  // times a second follows it at once.
+  longint mix_overtakes = 0;
+  longint mix_confirms = 0;
+
+  task automatic confirm_actor(input int idx, input int rounds, input logic [63:0] base);
+    for (int round = 0; round < rounds; round++) begin
+      int unsigned   len;
+      logic   [63:0] addr;
+      logic   [63:0] end_addr;
+      longint        serial;
+      longint        start;
+      bit            slow;
+      len      = $urandom_range(1, 4096);
+      addr     = base + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4096 - len));
+      end_addr = addr + 64'(len);
+      slow     = ($urandom_range(0, 1) == 0);
+      if (slow) begin
+        slow_lo.push_back(addr);
+        slow_hi.push_back(end_addr);
+      end
+      post(idx, len, addr);
+      start = cycle;
+      while ((find_reads(addr, end_addr) == 0) && (cycle - start < 5000)) @(posedge clk);
+      if (slow && !q_probe_out[idx] && ($urandom_range(0, 1) == 0)) begin
+        nv_gen_instr_t x;
+        int unsigned   psn;
+        idle($urandom_range(0, 30));
+        psn              = pdist(q_snd_end[idx], 1);
+        q_probe_out[idx] = 1'b1;
+        q_probe_psn[idx] = psn;
+        resend_exp[rkey(idx, psn)] = 1;
+        q_pending[idx]++;
+        x       = blank(GI_PROBE, idx);
+        x.psn_a = psn_t'(psn);
+        send(x);
+        start = cycle;
+        while (!((find_reads(addr, end_addr) >= 2) && (reads_found[1].returned >= 0)) &&
+               (cycle - start < 5000)) begin
+          @(posedge clk);
+        end
+        mix_overtakes++;
+      end else if ($urandom_range(0, 1) == 0) begin
+        start = cycle;
+        while (!reads_back(addr, end_addr) && (cycle - start < 5000)) @(posedge clk);
+      end
+      idle($urandom_range(0, 20));
+      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, pick_tag(idx, $urandom_range(0, 1)),
+              serial);
+      mix_confirms++;
+      if ($urandom_range(0, 2) == 0) begin
+        confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, pick_tag(idx, 1'b1), serial);
+        mix_confirms++;
+      end
+      idle($urandom_range(0, 60));
+    end
+  endtask
+
+  task automatic phase_confirm_mix(input int first, input int rounds);
+    longint joined0;
+    longint early0;
+    longint start;
+    lat_min = 20;
+    lat_max = 60;
+    slow_min = 300;
+    slow_max = 1500;
+    joined0 = answers_joined;
+    early0 = answers_early;
+    for (int idx = first; idx < first + 4; idx++) begin
+      close_qp(idx);
+      open_qp(idx, $urandom() & PSN_MASK, 12);
+    end
+    read_log.delete();
+    read_log_on = 1'b1;
+    fork
+      confirm_actor(first, rounds, 64'h9_0000_0000);
+      confirm_actor(first + 1, rounds, 64'h9_1000_0000);
+      confirm_actor(first + 2, rounds, 64'h9_2000_0000);
+      confirm_actor(first + 3, rounds, 64'h9_3000_0000);
+    join
+    for (int idx = first; idx < first + 4; idx++) wait_sent(idx);
+    start = cycle;
+    while ((confirms_answered != confirms_sent) && (cycle - start < 5000)) @(posedge clk);
+    read_log_on = 1'b0;
+    for (int idx = first; idx < first + 4; idx++) close_qp(idx);
+    slow_lo.delete();
+    slow_hi.delete();
+    slow_min = 900;
+    slow_max = 1500;
+    lat_min = 8;
+    lat_max = 60;
+    $display("confirmations of four QPs: %0d GI_CONFIRMs, %0d probes overtaking a held read, %0d answers of several, %0d ahead of an older GI_CONFIRM",
+             mix_confirms, mix_overtakes, answers_joined - joined0, answers_early - early0);
+    if ((mix_overtakes == 0) || (answers_joined == joined0) || (answers_early == early0)) begin
+      $error("confirmations of four QPs: no overtake, join or answer out of order");
       errors++;
     end
   endtask
@@ -2274,6 +2858,8 @@ module tb_pktgen;
       q_sent[idx]            = 0;
       q_err_pkts[idx]        = 0;
       q_flush_ticket[idx]    = -1;
+      q_tag[idx]             = -1;
+      q_buf_page[idx]        = 0;
       q_wire[idx]            = 0;
       q_last_end[idx]        = -1;
       q_done_cycle[idx]      = -1;
@@ -2288,9 +2874,15 @@ module tb_pktgen;
     reset_dut();
 
     hold_back = 1'b1;
+    slow_min  = 300;
+    slow_max  = 600;
     phase_random();
     hold_back = 1'b0;
     drain(0, NRAND - 1, 200000);
+    slow_lo.delete();
+    slow_hi.delete();
+    slow_min = 900;
+    slow_max = 1500;
     $display("random phase: %0d new data, %0d resends, %0d ACK frames", model_data, model_retx,
              model_ack);
     $display("  %0d chunks of %0.2f packets, %0d split across pages, %0d without payload",
@@ -2299,6 +2891,8 @@ module tb_pktgen;
              st_flush);
     $display("  %0d same-QP instructions back to back, %0d cycles with the ACK queue full",
              st_same_qp, st_ack_full);
+    $display("  %0d GI_CONFIRMs in %0d answers, %0d answers of several, %0d ahead of an older GI_CONFIRM",
+             confirms_sent, answers, answers_joined, answers_early);
     ar_pct     = 100;
     r_pct      = 100;
     tready_pct = 100;
@@ -2316,6 +2910,10 @@ module tb_pktgen;
     phase_una_forward(14, 15, 2);
     phase_retx_latency();
     phase_confirm_race(12, 24);
+    phase_confirm_overtake(12, 8);
+    phase_confirm_order(12, 13, 6);
+    phase_confirm_join(12, 6);
+    phase_confirm_mix(12, 16);
     phase_throughput(10, 12, 8);
     phase_throughput(11, 8, 4);
     phase_instr_stream(13, 12);
@@ -2331,6 +2929,9 @@ module tb_pktgen;
       $error("%0d resends never sent", resend_exp.size());
       errors++;
     end
+    $display("GI_CONFIRMs: %0d sent, %0d answered in %0d answers, %0d answers of several, %0d ahead of an older GI_CONFIRM, %0d marks met their tag's answer",
+             confirms_sent, confirms_answered, answers, answers_joined, answers_early,
+             marks_on_answer);
     $display("tx_next reads: %0d answered held, %0d answered not held and checked, %0d not checked",
              held_seen, held_checked, held_skipped);
     if ((held_seen == 0) || (held_checked == 0)) begin
@@ -2339,6 +2940,10 @@ module tb_pktgen;
     end
     if (outstanding_ars != 0) begin
       $error("%0d reads outstanding at the end", outstanding_ars);
+      errors++;
+    end
+    if (confirms_answered != confirms_sent) begin
+      $error("%0d of %0d GI_CONFIRMs answered", confirms_answered, confirms_sent);
       errors++;
     end
     if (seen_not_ready != model_not_ready) begin
@@ -2352,8 +2957,9 @@ module tb_pktgen;
              seen_retx, seen_ack, seen_drop, model_data, model_retx, model_ack, model_drop);
       errors++;
     end
-    $display("totals: %0d new data, %0d resends, %0d ACK frames, %0d dropped resends, %0d frames of stopped QPs dropped",
-             model_data, model_retx, model_ack, model_drop, model_not_ready);
+    $display("totals: %0d new data, %0d resends, %0d ACK frames, %0d dropped resends, %0d frames of stopped QPs dropped, %0d GI_CONFIRMs answered, %0d cycles",
+             model_data, model_retx, model_ack, model_drop, model_not_ready, confirms_answered,
+             cycle);
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end

@@ -23,6 +23,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
 | `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
 | `nv_tb_reset_pause.sv` | tests of a payload write failure that must give one DMA_ERROR receive completion and FLUSHED for the next entry (`dma_error_once`), a MAC pause of 1,000 cycles that meets a two-packet message's second frame at every offset from 4 cycles before its first offer to 15 after, three times each, with a retry limit of 0 (`tx_pause_last_frame`), and a register read of ID or write of TIMER_DIV offered from the first cycle of a reset of 3 to 12 cycles and answered after it (`reset_access_held`) |
+| `nv_tb_first_read.sv` | a test of send completion against a message's first payload read (`send_done_first_read`). One QP of A sends twelve single-packet messages of 1 byte to the MTU, one at a time, with a timeout of 2 to 8 ticks of 16 cycles. The first read burst into each send buffer is answered after 900 to 1,500 cycles and every other read after 20 to 60, so a probe's resend read (ID 0x20 or 0x21) returns and draws the confirming ACK while the first read is out. The send guard must judge the OK completion of every round, and the test fails when that case was reached in fewer than half the rounds |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |

@@ -23,6 +23,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
 | `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
 | `nv_tb_reset_pause.sv` | tests of a payload write failure that must give one DMA_ERROR receive completion and FLUSHED for the next entry (`dma_error_once`), a MAC pause of 1,000 cycles that meets a two-packet message's second frame at every offset from 4 cycles before its first offer to 15 after, three times each, with a retry limit of 0 (`tx_pause_last_frame`), and a register read of ID or write of TIMER_DIV offered from the first cycle of a reset of 3 to 12 cycles and answered after it (`reset_access_held`) |
+| `nv_tb_open_hold.sv` | `open_behind_send_done`, three rounds on one sending QP of A whose confirming ACK is held until a probe's resend read is issued, that read answered in 1,200 to 1,500 cycles and the ACK let through 0 to 40 cycles after its address. A new QP of A is opened 50 to 150 cycles after the ACK reaches A, and its peer on B posts twelve messages from 600 cycles after the open. No frame of the new QP may be dropped as RX_UNKNOWN_QP. Each round fails unless the probe read was outstanding and the send completion not yet addressed when `QP_CMD` took the open, both seen by taps bound into A's memory and register master |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |

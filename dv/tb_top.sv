@@ -361,7 +361,7 @@ module tb_top #(
 
   initial begin
     automatic int reset_cycles = 4 + $urandom % 37;
-    automatic nv_tb_reset_pause_pkg::nv_tb_reset_pause tests;
+    automatic nv_tb_resend_hold_pkg::nv_tb_resend_hold tests;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     $display("test %s, reset for %0d cycles", test_name, reset_cycles);

@@ -14,6 +14,7 @@ dv/nv_tb_hot.sv
 dv/nv_tb_completions.sv
 dv/nv_tb_confirm.sv
 dv/nv_tb_reset_pause.sv
+dv/nv_tb_resend_hold.sv
 dv/nv_tb_axi_mem.sv
 dv/tb_top.sv
 dv/nv_tb_cover.sv

@@ -23,6 +23,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_cover.sv` | cover points of the test plan, bound into every engine, which also count the corner cases and check that a timer event never waits at a full event buffer without cause |
 | `nv_tb_corner.sv` | the corner-case counts of both engines, which the corner tests read at their end |
 | `nv_tb_reset_pause.sv` | tests of a payload write failure that must give one DMA_ERROR receive completion and FLUSHED for the next entry (`dma_error_once`), a MAC pause of 1,000 cycles that meets a two-packet message's second frame at every offset from 4 cycles before its first offer to 15 after, three times each, with a retry limit of 0 (`tx_pause_last_frame`), and a register read of ID or write of TIMER_DIV offered from the first cycle of a reset of 3 to 12 cycles and answered after it (`reset_access_held`) |
+| `nv_tb_resend_hold.sv` | a test of a resend behind another QP's held send completion (`resend_behind_send_done`). B's ACKs to A's QPs a, b1 to b14 and c are taken off the link and A is given shaped ones. A SACK of a draws a resend read that host memory answers in 1,200 to 1,500 cycles, a and b1 to b14 are confirmed 0 to 20 cycles after its address, and 200 to 300 cycles later a SACK of c with a hole must draw c's resend read within 40 cycles. The test fails unless a's read is still out and a's send completion unwritten when c's SACK is taken |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |

@@ -16,6 +16,7 @@ dv/nv_tb_confirm.sv
 dv/nv_tb_reset_pause.sv
 dv/nv_tb_first_read.sv
 dv/nv_tb_open_hold.sv
+dv/nv_tb_resend_hold.sv
 dv/nv_tb_axi_mem.sv
 dv/tb_top.sv
 dv/nv_tb_cover.sv

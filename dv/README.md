@@ -25,6 +25,7 @@ The host, the link bookkeeping and the tests are classes. The modules only move 
 | `nv_tb_reset_pause.sv` | tests of a payload write failure that must give one DMA_ERROR receive completion and FLUSHED for the next entry (`dma_error_once`), a MAC pause of 1,000 cycles that meets a two-packet message's second frame at every offset from 4 cycles before its first offer to 15 after, three times each, with a retry limit of 0 (`tx_pause_last_frame`), and a register read of ID or write of TIMER_DIV offered from the first cycle of a reset of 3 to 12 cycles and answered after it (`reset_access_held`) |
 | `nv_tb_first_read.sv` | a test of send completion against a message's first payload read (`send_done_first_read`). One QP of A sends twelve single-packet messages of 1 byte to the MTU, one at a time, with a timeout of 2 to 8 ticks of 16 cycles. The first read burst into each send buffer is answered after 900 to 1,500 cycles and every other read after 20 to 60, so a probe's resend read (ID 0x20 or 0x21) returns and draws the confirming ACK while the first read is out. The send guard must judge the OK completion of every round, and the test fails when that case was reached in fewer than half the rounds |
 | `nv_tb_open_hold.sv` | `open_behind_send_done`, three rounds on one sending QP of A whose confirming ACK is held until a probe's resend read is issued, that read answered in 1,200 to 1,500 cycles and the ACK let through 0 to 40 cycles after its address. A new QP of A is opened 50 to 150 cycles after the ACK reaches A, and its peer on B posts twelve messages from 600 cycles after the open. No frame of the new QP may be dropped as RX_UNKNOWN_QP. Each round fails unless the probe read was outstanding and the send completion not yet addressed when `QP_CMD` took the open, both seen by taps bound into A's memory and register master |
+| `nv_tb_resend_hold.sv` | a test of a resend behind another QP's held send completion (`resend_behind_send_done`). B's ACKs to A's QPs a, b1 to b14 and c are taken off the link and A is given shaped ones. A SACK of a draws a resend read that host memory answers in 1,200 to 1,500 cycles, a and b1 to b14 are confirmed 0 to 20 cycles after its address, and 200 to 300 cycles later a SACK of c with a hole must draw c's resend read within 40 cycles. The test fails unless a's read is still out and a's send completion unwritten when c's SACK is taken |
 | `tb_top.sv` | engines, memories, link, 320 MHz clock, random reset length, cycle watchdog |
 | `check_pcap.py` | framing check of a capture with scapy |
 | `nv_tb_errors.sv` | tests of each receive drop class and placement outcome with hand-built frames, the register map, doorbell and command rules, CQ overrun, AXI error responses, a reset of one engine, the first cycle after reset, a start from random state, and random traffic with errors |

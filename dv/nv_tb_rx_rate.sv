@@ -304,6 +304,8 @@ package nv_tb_rx_rate_pkg;
       int qps = 128;
       int messages = 32;
       int order[$];
+      int unsigned order_seed;  // nonzero: one order of the QPs for every round, drawn from it
+      bit fixed_order;
       longint unsigned start;
       real interval = wire_cycles(MIN_FRAME_BYTES);
       real offered;
@@ -311,6 +313,8 @@ package nv_tb_rx_rate_pkg;
       void'($value$plusargs("RX_QPS=%d", qps));
       void'($value$plusargs("RX_MESSAGES=%d", messages));
       void'($value$plusargs("RX_INTERVAL=%f", interval));
+      void'($value$plusargs("RX_FIXED_ORDER=%d", order_seed));
+      fixed_order = order_seed != 0;
       set_host_latency(host_latency);
       host_cq_setup(1, 0, 14);
       for (int q = 0; q < qps; q++) begin
@@ -318,8 +322,15 @@ package nv_tb_rx_rate_pkg;
         order.push_back(q);
       end
       foreach (rx_qpn[q]) post_recvs(1, rx_qpn[q], messages, 64);
+      // A linear congruential draw keeps the fixed order the same on every simulator seed
+      for (int i = order.size() - 1; fixed_order && i > 0; i--) begin
+        int j;
+        order_seed = order_seed * 1103515245 + 12345;
+        j = int'((order_seed >> 16) % (i + 1));
+        {order[i], order[j]} = {order[j], order[i]};
+      end
       for (int m = 0; m < messages; m++) begin
-        order.shuffle();
+        if (!fixed_order) order.shuffle();
         foreach (order[i]) plan_message(frames, rx_qpn[order[i]], add_message(rx_qpn[order[i]], 1));
       end
       wait_fetch_quiet();

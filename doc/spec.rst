@@ -303,10 +303,11 @@ Protocol pipeline
 ~~~~~~~~~~~~~~~~~
 
 S1 reads the context, S2 and S3 compute, S4 writes the context, returns the
-QP to the scheduler and pushes at most one entry into each of its output
-FIFOs (generator instructions, timer commands, completion requests).
-``disp_ok`` is low while any output FIFO has fewer free entries than the
-events that can be between the scheduler's dispatch and S4. The pipeline
+QP to the scheduler and pushes at most one entry into each of its outputs:
+the generator instruction and timer command FIFOs of 16 entries, and the
+completion buffer of 48 (``nv_pipeline_cq``). ``disp_ok`` is low while any
+of them has fewer free entries than the 8 events that can be between the
+scheduler's dispatch and S4. The pipeline
 never stalls. The generator's tx_next read (``txn_rd_*``) is issued in S1
 for every event and answered one cycle later. Its held read is issued in S3
 with the QP there (``held_qpn``) and answered one cycle later in S4
@@ -424,11 +425,26 @@ completion status is LENGTH_ERROR, all others OK). lenerr bits passed are
 cleared.
 
 Every CR_SEND_DONE, including that of a lenerr entry completed at its post,
-goes with a GI_CONFIRM to the generator, a GI_UPDATE that also confirms.
-The generator answers each GI_CONFIRM with a ``confirm_done`` pulse, in
-order. A CR_SEND_DONE leaves the completion FIFO only against such an
-answer, counted in a credit register. Other requests wait behind a held
-CR_SEND_DONE in the FIFO.
+goes with a GI_CONFIRM to the generator, a GI_UPDATE that also confirms and
+carries the tag of the send-done's entry in the completion buffer. The
+generator answers with ``confirm_done`` {tag, count} once the payload reads
+of the QP below the confirmed PSN have returned, in no order across tags.
+
+The completion buffer keeps the requests of each QP in a chain, oldest
+first, and hands the host interface one request a cycle from a register,
+taking ready chain heads in turn. A request is ready unless it is a
+CR_SEND_DONE with confirmations unanswered. So the requests of one QP leave
+in their order, whatever their kind, and a send-done waiting for its QP's
+reads holds back only the later requests of that QP. A CR_SEND_DONE whose
+QP's youngest entry is a send-done still waiting joins it. The entry then
+takes the new upto_idx, the OR of both lenerr masks and one more
+confirmation to wait for. A merged range never holds one SQ slot twice,
+because the host fetches at most 16 entries past its own consumer index,
+which only released send-dones move. A send-done that waits long waits for
+a payload read of its own QP, send-dones that wait together for one QP are
+merged, and at most 34 reads are in flight. Waiting send-dones therefore
+take at most 34 of the 40 entries below the dispatch limit, unless a QP is
+reset or fails between two of its send-dones while a read is out.
 
 Timer. The timer runs while any posted message is unconfirmed (msn_una ≠
 msn_next, or a lenerr entry is waiting behind one). It is started with rto
@@ -663,7 +679,8 @@ follow each other in every cycle.
 Completions: CR_SEND_DONE completes SQ entries from the QP's send consumer
 up to ``upto_idx``, each with its status, freeing their cache slots. It
 arrives only after the generator has answered its GI_CONFIRM, so no payload
-read of those entries is outstanding.
+read of those entries is outstanding. The requests of one QP arrive in the
+order the pipeline made them, those of different QPs in any order.
 ``rcq_req`` completes one RQ entry.
 
 The fetch keeps each entry's wr_id, and a send entry's posted length, in a

@@ -35,12 +35,18 @@ if {[env_list SYNTH_KEEP_MACROS] eq "1"} {
 }
 read_sdc [env_list SDC_FILE]
 
+# The effort is medium unless the configuration names another (SYNTH_EFFORT).
+set effort [env_list SYNTH_EFFORT]
+if {$effort eq {}} {
+  set effort medium
+}
+
 # The stages guide eqcheck and leave the netlist as it is.
 set stages [env_list SYNTH_STAGES]
 if {$stages ne {}} {
-  synthesize -stages $stages
+  synthesize -effort $effort -stages $stages
 } else {
-  synthesize
+  synthesize -effort $effort
 }
 write_netlist $out_dir/$top.v
 

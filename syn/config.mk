@@ -9,6 +9,10 @@ export DESIGN_NICKNAME = nv_toe
 export VERILOG_FILES = $(addprefix $(NV_ROOT)/,$(shell grep -v '^syn/models/' $(NV_ROOT)/rtl/nv_toe.f))
 export SDC_FILE = $(NV_ROOT)/syn/nv_toe.sdc
 
+# The full-size netlist missed 320 MHz before repair at medium effort (host QP table, event
+# buffer lists, completion writer) and meets it at high effort, in about twice the time.
+export SYNTH_EFFORT = high
+
 # RAM MACROS
 RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

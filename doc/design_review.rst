@@ -409,3 +409,25 @@ the README.
        the report check fails when the routed tree ends later than the
        requirement.
      - ``make pnr-unit-UNIT``
+   * - 42
+     - A timeout acts while a message's first payload read is out, and the
+       probe of the same PSN overtakes it and reaches the peer, which
+       confirms the message. The confirmation's snapshot took only resend
+       and probe reads, so the send completed OK with its first read out.
+     - buffer reused early
+     - Every payload read, new data included, counts for the snapshot of
+       the QP's reads below the confirmed PSN.
+     - ``send_done_first_read``, packet generator unit test
+   * - 43
+     - A send completion waits for its QP's slow resend or probe read. The
+       completion FIFO held its head, the generator answered confirmations
+       in order and dispatch stopped once the FIFO passed its limit, so other
+       QPs' resends waited over 1,000 cycles and an open of another QP did
+       not finish before its peer's frames arrived.
+     - stall of every QP
+     - The completion buffer keeps each QP's requests in order and lets
+       other QPs' requests pass. The generator answers confirmations by tag,
+       in no order across tags, and send completions that wait together for
+       one QP are merged.
+     - ``resend_behind_send_done``, ``open_behind_send_done``, pipeline
+       and packet generator unit tests, ``pipeline_cq`` proof

@@ -172,6 +172,11 @@ module tb_pktgen;
   int                 slow_min = 900;
   int                 slow_max = 1500;
 
+  function automatic void hold_first_read(input logic [63:0] lo, input logic [63:0] hi);
+    slow_lo.push_back(lo);
+    slow_hi.push_back(hi);
+  endfunction
+
   // REFERENCE MODEL STATE
   bit                 q_used         [MAXQ];
   bit                 q_open         [MAXQ];
@@ -993,10 +998,7 @@ module tb_pktgen;
     endcase
     if (pdist(q_snd_end[idx], q_una[idx]) > 3000) return;
     q_buf_page[idx] = 32'((addr + 64'(len) - (64'(idx + 1) << 36)) >> 12) + 1;
-    if ((len != 0) && ($urandom_range(0, 7) == 0)) begin
-      slow_lo.push_back(addr);
-      slow_hi.push_back(addr + 64'(len));
-    end
+    if ((len != 0) && ($urandom_range(0, 7) == 0)) hold_first_read(addr, addr + 64'(len));
     post(idx, len, addr);
   endtask
 
@@ -2219,7 +2221,6 @@ module tb_pktgen;
       logic   [63:0] addr;
       longint        start;
       longint        serial;
-      nv_gen_instr_t x;
       bit            after_issue;
       len  = $urandom_range(1, 4096);
       addr = 64'h7_0000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4095));
@@ -2234,21 +2235,13 @@ module tb_pktgen;
       idle(10);
 
       // Probe of the last PSN, then the confirmation
-      psn              = pdist(q_snd_end[idx], 1);
-      q_probe_out[idx] = 1'b1;
-      q_probe_psn[idx] = psn;
-      resend_exp[rkey(idx, psn)] = 1;
-      q_pending[idx]++;
       watch_lo     = addr;
       watch_hi     = addr + 64'(len);
       watch_out    = 0;
       watch_issued = 0;
       watch_serial = -1;
       watch_on     = 1'b1;
-      x            = blank(GI_PROBE, idx);
-      x.psn_a      = psn_t'(psn);
-      x.mask       = 64'd1;
-      send(x);
+      probe_last(idx, 64'd1, psn);
       after_issue = (round % 3 != 0);
       if (after_issue) begin
         start = cycle;
@@ -2287,13 +2280,72 @@ module tb_pktgen;
     end
   endtask
 
-  function automatic bit reads_back(input logic [63:0] lo, input logic [63:0] hi);
-    if (find_reads(lo, hi) == 0) return 1'b0;
-    foreach (reads_found[i]) begin
-      if (reads_found[i].returned < 0) return 1'b0;
-    end
-    return 1'b1;
+  // CONFIRMATION PHASE STEPS
+  // Probe of the QP's last PSN, with the resend it is expected to draw
+  task automatic probe_last(input int idx, input logic [63:0] mask, output int unsigned psn);
+    nv_gen_instr_t x;
+    psn              = pdist(q_snd_end[idx], 1);
+    q_probe_out[idx] = 1'b1;
+    q_probe_psn[idx] = psn;
+    resend_exp[rkey(idx, psn)] = 1;
+    q_pending[idx]++;
+    x       = blank(GI_PROBE, idx);
+    x.psn_a = psn_t'(psn);
+    x.mask  = mask;
+    send(x);
+  endtask
+
+  // GI_CONFIRM of every message posted on the QP
+  task automatic confirm_all(input int idx, input int tag, output longint serial);
+    confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, tag, serial);
+  endtask
+
+  function automatic void start_read_log();
+    read_log.delete();
+    read_log_on = 1'b1;
   endfunction
+
+  // First read of [lo, hi), returned or not
+  function automatic read_t first_read(input logic [63:0] lo, input logic [63:0] hi);
+    void'(find_reads(lo, hi));
+    return reads_found[0];
+  endfunction
+
+  typedef enum {
+    READ_ISSUED,      // a read of the buffer
+    PROBE_READ_BACK,  // a second read, the probe's, returned
+    READS_BACK        // every read returned
+  } read_state_e;
+
+  function automatic bit reads_reached(input logic [63:0] lo, input logic [63:0] hi,
+                                       input read_state_e state);
+    case (state)
+      READ_ISSUED:     return find_reads(lo, hi) != 0;
+      PROBE_READ_BACK: return (find_reads(lo, hi) >= 2) && (reads_found[1].returned >= 0);
+      default: begin
+        if (find_reads(lo, hi) == 0) return 1'b0;
+        foreach (reads_found[i]) begin
+          if (reads_found[i].returned < 0) return 1'b0;
+        end
+        return 1'b1;
+      end
+    endcase
+  endfunction
+
+  // The reads of [lo, hi) reach the state, or the limit passes
+  task automatic wait_reads(input logic [63:0] lo, input logic [63:0] hi,
+                            input read_state_e state, input int limit_cycles);
+    longint start;
+    start = cycle;
+    while (!reads_reached(lo, hi, state) && (cycle - start < limit_cycles)) @(posedge clk);
+  endtask
+
+  // Post a message and wait until the first read of its buffer is issued
+  task automatic post_until_read(input int idx, input int unsigned len, input logic [63:0] addr,
+                                 input int limit_cycles);
+    post(idx, len, addr);
+    wait_reads(addr, addr + 64'(len), READ_ISSUED, limit_cycles);
+  endtask
 
   task automatic wait_sent(input int idx);
     longint start;
@@ -2307,6 +2359,18 @@ module tb_pktgen;
       errors++;
     end
   endtask
+
+  // Back to the default read latency, then the phase's summary and its corner required
+  function automatic void end_confirm_phase(input string summary, input int corners,
+                                            input string missed);
+    lat_min = 8;
+    lat_max = 60;
+    $display("%s", summary);
+    if (corners == 0) begin
+      $error("%s", missed);
+      errors++;
+    end
+  endfunction
 
   // FIRST READ OVERTAKEN BY A PROBE
   // The new-data read of a one-packet message is held by host memory. A probe of its PSN is
@@ -2324,39 +2388,22 @@ module tb_pktgen;
       logic   [63:0] addr;
       logic   [63:0] end_addr;
       longint        serial;
-      longint        start;
-      nv_gen_instr_t x;
       len      = $urandom_range(1, 4096);
       addr     = 64'h8_0000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4096 - len));
       end_addr = addr + 64'(len);
       open_qp(idx, $urandom() & PSN_MASK, 12);
-      slow_lo.push_back(addr);
-      slow_hi.push_back(end_addr);
-      read_log.delete();
-      read_log_on = 1'b1;
-      post(idx, len, addr);
-      start = cycle;
-      while ((find_reads(addr, end_addr) == 0) && (cycle - start < 2000)) @(posedge clk);
+      hold_first_read(addr, end_addr);
+      start_read_log();
+      post_until_read(idx, len, addr, 2000);
       idle($urandom_range(10, 40));
 
       // Probe of the message's PSN while the new-data read is out
-      psn              = pdist(q_snd_end[idx], 1);
-      q_probe_out[idx] = 1'b1;
-      q_probe_psn[idx] = psn;
-      resend_exp[rkey(idx, psn)] = 1;
-      q_pending[idx]++;
-      x       = blank(GI_PROBE, idx);
-      x.psn_a = psn_t'(psn);
-      send(x);
-      start = cycle;
-      while (!((find_reads(addr, end_addr) >= 2) && (reads_found[1].returned >= 0)) &&
-             (cycle - start < 2000)) begin
-        @(posedge clk);
-      end
+      probe_last(idx, '0, psn);
+      wait_reads(addr, end_addr, PROBE_READ_BACK, 2000);
       idle($urandom_range(0, 20));
 
       // Confirmation past the PSN
-      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, pick_tag(idx, 1'b0), serial);
+      confirm_all(idx, pick_tag(idx, 1'b0), serial);
       wait_answer(serial, 5000);
       wait_sent(idx);
 
@@ -2388,14 +2435,10 @@ module tb_pktgen;
       read_log_on = 1'b0;
       close_qp(idx);
     end
-    lat_min = 8;
-    lat_max = 60;
-    $display("first read overtaken by a probe: %0d rounds, %0d with the probe read back and the GI_CONFIRM marked while the new-data read was out",
-             rounds, corners);
-    if (corners == 0) begin
-      $error("probe never overtook a held new-data read");
-      errors++;
-    end
+    end_confirm_phase(
+        $sformatf("first read overtaken by a probe: %0d rounds, %0d with the probe read back and the GI_CONFIRM marked while the new-data read was out",
+                  rounds, corners),
+        corners, "probe never overtook a held new-data read");
   endtask
 
   // ANSWERS OUT OF ORDER
@@ -2413,29 +2456,22 @@ module tb_pktgen;
       logic        [63:0] addr_b;
       longint             serial_a;
       longint             serial_b;
-      longint             start;
       len_a  = $urandom_range(1, 8192);
       len_b  = $urandom_range(1, 8192);
       addr_a = 64'h8_1000_0000 + 64'(round) * 64'h4000 + 64'($urandom_range(0, 4095));
       addr_b = 64'h8_2000_0000 + 64'(round) * 64'h4000 + 64'($urandom_range(0, 4095));
       open_qp(a, $urandom() & PSN_MASK, 12);
       open_qp(b, $urandom() & PSN_MASK, 12);
-      slow_lo.push_back(addr_a);
-      slow_hi.push_back(addr_a + 64'(len_a));
-      read_log.delete();
-      read_log_on = 1'b1;
-      post(a, len_a, addr_a);
-      start = cycle;
-      while ((find_reads(addr_a, addr_a + 64'(len_a)) == 0) && (cycle - start < 2000)) begin
-        @(posedge clk);
-      end
+      hold_first_read(addr_a, addr_a + 64'(len_a));
+      start_read_log();
+      post_until_read(a, len_a, addr_a, 2000);
+
       // b's frames wait behind a's held data in the framer, but its reads are back.
       post(b, len_b, addr_b);
-      start = cycle;
-      while (!reads_back(addr_b, addr_b + 64'(len_b)) && (cycle - start < 3000)) @(posedge clk);
+      wait_reads(addr_b, addr_b + 64'(len_b), READS_BACK, 3000);
 
-      confirm(a, q_snd_end[a], q_snd_end[a], '0, pick_tag(a, 1'b0), serial_a);
-      confirm(b, q_snd_end[b], q_snd_end[b], '0, pick_tag(b, 1'b0), serial_b);
+      confirm_all(a, pick_tag(a, 1'b0), serial_a);
+      confirm_all(b, pick_tag(b, 1'b0), serial_b);
       wait_answer(serial_b, 5000);
       wait_answer(serial_a, 5000);
       wait_sent(a);
@@ -2443,8 +2479,7 @@ module tb_pktgen;
 
       if (answer_cycle.exists(serial_a) && answer_cycle.exists(serial_b)) begin
         read_t held_read;
-        void'(find_reads(addr_a, addr_a + 64'(len_a)));
-        held_read = reads_found[0];
+        held_read = first_read(addr_a, addr_a + 64'(len_a));
         if ((answer_cycle[serial_b] < held_read.returned) &&
             (confirm_mark[serial_a] < held_read.returned)) begin
           corners++;
@@ -2459,14 +2494,10 @@ module tb_pktgen;
       close_qp(a);
       close_qp(b);
     end
-    lat_min = 8;
-    lat_max = 60;
-    $display("answers out of order: %0d rounds, %0d with the later tag answered while the earlier one's read was out",
-             rounds, corners);
-    if (corners == 0) begin
-      $error("no later tag answered ahead of an earlier one");
-      errors++;
-    end
+    end_confirm_phase(
+        $sformatf("answers out of order: %0d rounds, %0d with the later tag answered while the earlier one's read was out",
+                  rounds, corners),
+        corners, "no later tag answered ahead of an earlier one");
   endtask
 
   // CONFIRMATIONS JOINED UNDER ONE TAG
@@ -2483,41 +2514,28 @@ module tb_pktgen;
       int unsigned        len_2;
       logic        [63:0] addr_1;
       logic        [63:0] addr_2;
-      longint             serial    [3];
-      longint             start;
+      longint             serial [3];
       int                 tag;
       len_1  = $urandom_range(1, 4096);
       len_2  = $urandom_range(1, 4096);
       addr_1 = 64'h8_3000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4095));
       addr_2 = 64'h8_4000_0000 + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4095));
       open_qp(idx, $urandom() & PSN_MASK, 12);
-      slow_lo.push_back(addr_1);
-      slow_hi.push_back(addr_1 + 64'(len_1));
-      slow_lo.push_back(addr_2);
-      slow_hi.push_back(addr_2 + 64'(len_2));
-      read_log.delete();
-      read_log_on = 1'b1;
-      post(idx, len_1, addr_1);
-      start = cycle;
-      while ((find_reads(addr_1, addr_1 + 64'(len_1)) == 0) && (cycle - start < 2000)) begin
-        @(posedge clk);
-      end
+      hold_first_read(addr_1, addr_1 + 64'(len_1));
+      hold_first_read(addr_2, addr_2 + 64'(len_2));
+      start_read_log();
+      post_until_read(idx, len_1, addr_1, 2000);
       tag = pick_tag(idx, 1'b0);
-      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, tag, serial[0]);
-      post(idx, len_2, addr_2);
-      start = cycle;
-      while ((find_reads(addr_2, addr_2 + 64'(len_2)) == 0) && (cycle - start < 2000)) begin
-        @(posedge clk);
-      end
-      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, tag, serial[1]);
-      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, tag, serial[2]);
+      confirm_all(idx, tag, serial[0]);
+      post_until_read(idx, len_2, addr_2, 2000);
+      confirm_all(idx, tag, serial[1]);
+      confirm_all(idx, tag, serial[2]);
       for (int n = 0; n < 3; n++) wait_answer(serial[n], 5000);
       wait_sent(idx);
 
       if (answer_cycle.exists(serial[2])) begin
         read_t held_read;
-        void'(find_reads(addr_1, addr_1 + 64'(len_1)));
-        held_read = reads_found[0];
+        held_read = first_read(addr_1, addr_1 + 64'(len_1));
         if (confirm_mark[serial[2]] < held_read.returned) begin
           corners++;
           for (int n = 0; n < 3; n++) begin
@@ -2536,14 +2554,10 @@ module tb_pktgen;
       read_log_on = 1'b0;
       close_qp(idx);
     end
-    lat_min = 8;
-    lat_max = 60;
-    $display("confirmations joined: %0d rounds, %0d with three marks joined under one tag",
-             rounds, corners);
-    if (corners == 0) begin
-      $error("no confirmations joined under one tag");
-      errors++;
-    end
+    end_confirm_phase(
+        $sformatf("confirmations joined: %0d rounds, %0d with three marks joined under one tag",
+                  rounds, corners),
+        corners, "no confirmations joined under one tag");
   endtask
 
   // CONFIRMATIONS OF SEVERAL QPS AT ONCE
@@ -2561,47 +2575,27 @@ module tb_pktgen;
       logic   [63:0] addr;
       logic   [63:0] end_addr;
       longint        serial;
-      longint        start;
       bit            slow;
       len      = $urandom_range(1, 4096);
       addr     = base + 64'(round) * 64'h2000 + 64'($urandom_range(0, 4096 - len));
       end_addr = addr + 64'(len);
       slow     = ($urandom_range(0, 1) == 0);
-      if (slow) begin
-        slow_lo.push_back(addr);
-        slow_hi.push_back(end_addr);
-      end
-      post(idx, len, addr);
-      start = cycle;
-      while ((find_reads(addr, end_addr) == 0) && (cycle - start < 5000)) @(posedge clk);
+      if (slow) hold_first_read(addr, end_addr);
+      post_until_read(idx, len, addr, 5000);
       if (slow && !q_probe_out[idx] && ($urandom_range(0, 1) == 0)) begin
-        nv_gen_instr_t x;
-        int unsigned   psn;
+        int unsigned psn;
         idle($urandom_range(0, 30));
-        psn              = pdist(q_snd_end[idx], 1);
-        q_probe_out[idx] = 1'b1;
-        q_probe_psn[idx] = psn;
-        resend_exp[rkey(idx, psn)] = 1;
-        q_pending[idx]++;
-        x       = blank(GI_PROBE, idx);
-        x.psn_a = psn_t'(psn);
-        send(x);
-        start = cycle;
-        while (!((find_reads(addr, end_addr) >= 2) && (reads_found[1].returned >= 0)) &&
-               (cycle - start < 5000)) begin
-          @(posedge clk);
-        end
+        probe_last(idx, '0, psn);
+        wait_reads(addr, end_addr, PROBE_READ_BACK, 5000);
         mix_overtakes++;
       end else if ($urandom_range(0, 1) == 0) begin
-        start = cycle;
-        while (!reads_back(addr, end_addr) && (cycle - start < 5000)) @(posedge clk);
+        wait_reads(addr, end_addr, READS_BACK, 5000);
       end
       idle($urandom_range(0, 20));
-      confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, pick_tag(idx, $urandom_range(0, 1)),
-              serial);
+      confirm_all(idx, pick_tag(idx, $urandom_range(0, 1)), serial);
       mix_confirms++;
       if ($urandom_range(0, 2) == 0) begin
-        confirm(idx, q_snd_end[idx], q_snd_end[idx], '0, pick_tag(idx, 1'b1), serial);
+        confirm_all(idx, pick_tag(idx, 1'b1), serial);
         mix_confirms++;
       end
       idle($urandom_range(0, 60));
@@ -2622,8 +2616,7 @@ module tb_pktgen;
       close_qp(idx);
       open_qp(idx, $urandom() & PSN_MASK, 12);
     end
-    read_log.delete();
-    read_log_on = 1'b1;
+    start_read_log();
     fork
       confirm_actor(first, rounds, 64'h9_0000_0000);
       confirm_actor(first + 1, rounds, 64'h9_1000_0000);

@@ -12,9 +12,45 @@ package nv_tb_confirm_pkg;
 
   localparam int RESEND_READ_ID = 'h20;
   localparam int LAST_RESEND_READ_ID = 'h21;
+  localparam int LAST_PAYLOAD_READ_ID = LAST_RESEND_READ_ID;
 
   longint unsigned guard_judged[2];       // OK send completions of each engine's guard
   longint unsigned guard_violations[2];
+
+  // Send completions carried by one completion write, in slot order
+  function automatic void send_cqes(nv_tb_burst_t burst, output nv_tb_cqe_t cqes[$]);
+    cqes.delete();
+    foreach (burst.data[b])
+      for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
+        if (burst.strb[b][CQE_BYTES * k +: CQE_BYTES] == '1) begin
+          nv_tb_cqe_t cqe = unpack_cqe(burst.data[b][256 * k +: 256]);
+          if (!cqe.recv) cqes.push_back(cqe);
+        end
+  endfunction
+
+  // PAYLOAD READ WATCH
+  // A read latency that the read tap also tells of the payload reads of every
+  // host memory, IDs up to LAST_PAYLOAD_READ_ID only
+  virtual class nv_tb_read_watch extends nv_tb_read_delay;
+    virtual function void read_address(int engine, int id);
+    endfunction
+
+    virtual function void read_last(int engine, int id);
+    endfunction
+
+    virtual function void reset(int engine);
+    endfunction
+  endclass
+
+  nv_tb_read_watch read_watches[$];
+
+  function automatic void remove_read_watch(nv_tb_read_watch watch);
+    foreach (read_watches[i])
+      if (read_watches[i] == watch) begin
+        read_watches.delete(i);
+        return;
+      end
+  endfunction
 
   // One payload read burst of a sending engine
   class nv_tb_payload_read;
@@ -108,16 +144,14 @@ package nv_tb_confirm_pkg;
     // COMPLETION WRITES
     virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
       nv_tb_payload_read open[$];
+      nv_tb_cqe_t cqes[$];
       if (engine != this.engine || burst.id != CQE_WRITE_ID) return;
       if (snapshots.size() == 0) return;
       open = snapshots.pop_front();
       if (resp != 2'b00) return;
-      foreach (burst.data[b])
-        for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
-          if (burst.strb[b][CQE_BYTES * k +: CQE_BYTES] == '1) begin
-            logic [255:0] bits = burst.data[b][256 * k +: 256];
-            if (!bits[136] && bits[135:128] == ST_OK) send_written(int'(bits[127:112]), bits[111:96], open);
-          end
+      send_cqes(burst, cqes);
+      foreach (cqes[i])
+        if (cqes[i].status == ST_OK) send_written(int'(cqes[i].qpn), 16'(cqes[i].index), open);
     endfunction
 
     function void send_written(int qpn, logic [15:0] index, const ref nv_tb_payload_read open[$]);
@@ -263,8 +297,23 @@ package nv_tb_confirm_pkg;
   class nv_tb_confirm extends nv_tb_completions;
     function new();
       super.new();
-      if (test_name == "send_done_probe_read") timer_defaults(16, 8 + $urandom % 23, 7);
+      if (test_name == "send_done_probe_read") probe_hold_timer();
     endfunction
+
+    // Timer of the tests whose held ACK waits for the probe read
+    function void probe_hold_timer();
+      timer_defaults(16, 8 + $urandom % 23, 7);
+    endfunction
+
+    // Completion queues of both engines and a QP pair from A to B, with a
+    // 4,096-byte receive on B for each round
+    task open_round_pair(int qpn_a, int qpn_b, int rounds);
+      host_cq_setup(0, 0, 8);
+      host_cq_setup(1, 0, 8);
+      open_pair(qpn_a, qpn_b, 12, $urandom, $urandom);
+      post_recvs(1, qpn_b, rounds, 4096);
+      settle();
+    endtask
 
     // RECEIVE COUNT RACE
     // Two QPs of B take single-packet messages in turn from a peer that exists
@@ -348,11 +397,7 @@ package nv_tb_confirm_pkg;
       observer.hold = hold;
       port_observer = observer;
       set_filter(hold);
-      host_cq_setup(0, 0, 8);
-      host_cq_setup(1, 0, 8);
-      open_pair(qpn_a, qpn_b, 12, $urandom, $urandom);
-      post_recvs(1, qpn_b, rounds, 4096);
-      settle();
+      open_round_pair(qpn_a, qpn_b, rounds);
       for (int r = 0; r < rounds; r++) begin
         nv_tb_qp sender = model.find(0, qpn_a);
         longint unsigned reads_before = hold.probe_reads;
@@ -398,7 +443,7 @@ package nv_tb_confirm_pkg;
 endpackage
 
 // Feeds one host memory's payload reads and completion write addresses to
-// the send guard of its engine
+// the send guard of its engine, and the payload reads to the read watches
 module nv_tb_send_guard_tap
   import nv_tb_pkg::*;
   import nv_tb_model_pkg::*;
@@ -430,10 +475,18 @@ module nv_tb_send_guard_tap
                  guard.completions_judged, guard.violations);
 
   always @(posedge clk)
-    if (rst_n) begin
+    if (!rst_n) begin
+      foreach (read_watches[i]) read_watches[i].reset(ENGINE);
+    end else begin
       if (awvalid && awready && awid == 6'h30) guard.completion_address();
-      if (arvalid && arready && arid <= 6'h21) guard.read_address(int'(arid), {araddr[63:7], 7'd0}, arlen + 1);
-      if (rvalid && rready && rlast && rid <= 6'h21) guard.read_last(int'(rid));
+      if (arvalid && arready && arid <= LAST_PAYLOAD_READ_ID) begin
+        guard.read_address(int'(arid), {araddr[63:7], 7'd0}, arlen + 1);
+        foreach (read_watches[i]) read_watches[i].read_address(ENGINE, int'(arid));
+      end
+      if (rvalid && rready && rlast && rid <= LAST_PAYLOAD_READ_ID) begin
+        guard.read_last(int'(rid));
+        foreach (read_watches[i]) read_watches[i].read_last(ENGINE, int'(rid));
+      end
     end
 
 endmodule

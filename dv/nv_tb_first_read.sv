@@ -4,8 +4,7 @@ package nv_tb_first_read_pkg;
   import nv_tb_link_pkg::*;
   import nv_tb_directed_pkg::*;
   import nv_tb_confirm_pkg::*;
-
-  localparam int LAST_PAYLOAD_READ_ID = 'h21;
+  import nv_tb_hot_pkg::CQE_WRITE_ID;
 
   typedef class nv_tb_send_round;
 
@@ -38,7 +37,7 @@ package nv_tb_first_read_pkg;
   // READ LATENCY
   // The first read burst into each send buffer of the QP is answered after
   // first_min to first_max cycles, every other read after the drawn latency.
-  class nv_tb_first_read_log extends nv_tb_read_delay;
+  class nv_tb_first_read_log extends nv_tb_read_watch;
     int                sender_qpn;
     int                first_min = 900;
     int                first_max = 1500;
@@ -79,15 +78,15 @@ package nv_tb_first_read_pkg;
       read.round.open++;
       if (read.round.first == null) begin
         read.round.first = read;
-        return first_min + int'($urandom % (first_max - first_min + 1));
+        return draw(first_min, first_max);
       end
       if (id >= RESEND_READ_ID) read.round.resends.push_back(read);
       return drawn;
     endfunction
 
-    function void read_last(int id);
+    virtual function void read_last(int engine, int id);
       nv_tb_buffer_read read;
-      if (!open.exists(id) || open[id].size() == 0) return;
+      if (engine != 0 || !open.exists(id) || open[id].size() == 0) return;
       read = open[id].pop_front();
       read.returned = cycle;
       if (read.round != null) read.round.open--;
@@ -118,27 +117,32 @@ package nv_tb_first_read_pkg;
     endfunction
   endclass
 
-  // OK send completions of the QP, timed at their write address
+  // SEND COMPLETION TIMES
+  // Completion writes of engine A that carry a send completion of one QP,
+  // timed at their write address
   class nv_tb_send_done_times extends nv_tb_write_listener;
-    nv_tb_first_read_log log;
-    longint unsigned     addressed[$];
+    int              qpn;
+    longint unsigned addressed[$];
+    longint unsigned written;             // the first, 0 until then
 
     virtual function void address(int engine, int id);
-      if (engine == 0 && id == nv_tb_hot_pkg::CQE_WRITE_ID) addressed.push_back(cycle);
+      if (engine == 0 && id == CQE_WRITE_ID) addressed.push_back(cycle);
     endfunction
 
     virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
+      nv_tb_cqe_t cqes[$];
       longint unsigned at;
-      if (engine != 0 || burst.id != nv_tb_hot_pkg::CQE_WRITE_ID || addressed.size() == 0) return;
+      if (engine != 0 || burst.id != CQE_WRITE_ID || addressed.size() == 0) return;
       at = addressed.pop_front();
-      if (resp != 2'b00) return;
-      foreach (burst.data[b])
-        for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
-          if (burst.strb[b][CQE_BYTES * k +: CQE_BYTES] == '1) begin
-            logic [255:0] bits = burst.data[b][256 * k +: 256];
-            if (!bits[136] && bits[135:128] == ST_OK && int'(bits[127:112]) == log.sender_qpn)
-              log.send_written(int'(bits[111:96]), at);
-          end
+      send_cqes(burst, cqes);
+      foreach (cqes[i])
+        if (cqes[i].qpn == qpn) begin
+          if (written == 0) written = at;
+          send_done(cqes[i], resp, at);
+        end
+    endfunction
+
+    virtual function void send_done(nv_tb_cqe_t cqe, logic [1:0] resp, longint unsigned at);
     endfunction
 
     virtual function void reset(int engine);
@@ -146,7 +150,14 @@ package nv_tb_first_read_pkg;
     endfunction
   endclass
 
-  nv_tb_first_read_log first_read_log;
+  // OK send completions of the QP for the log
+  class nv_tb_first_read_done extends nv_tb_send_done_times;
+    nv_tb_first_read_log log;
+
+    virtual function void send_done(nv_tb_cqe_t cqe, logic [1:0] resp, longint unsigned at);
+      if (resp == 2'b00 && cqe.status == ST_OK) log.send_written(cqe.index, at);
+    endfunction
+  endclass
 
   class nv_tb_first_read extends nv_tb_reset_pause_pkg::nv_tb_reset_pause;
     function new();
@@ -163,7 +174,7 @@ package nv_tb_first_read_pkg;
     task test_send_done_first_read();
       nv_tb_first_read_log reads = new;
       nv_tb_confirm_arrival arrival = new;
-      nv_tb_send_done_times written = new;
+      nv_tb_first_read_done written = new;
       nv_tb_store store = get_store(0);
       int rounds = 12;
       int qpn_a = qp_number(6);
@@ -182,16 +193,13 @@ package nv_tb_first_read_pkg;
       reads.sender_qpn = qpn_a;
       arrival.log = reads;
       written.log = reads;
-      first_read_log = reads;
+      written.qpn = qpn_a;
+      read_watches.push_back(reads);
       store.rd_delay = reads;
       links[1].watches.push_back(arrival);
       write_listeners.push_back(written);
 
-      host_cq_setup(0, 0, 8);
-      host_cq_setup(1, 0, 8);
-      open_pair(qpn_a, qpn_b, 12, $urandom, $urandom);
-      post_recvs(1, qpn_b, rounds, 4096);
-      settle();
+      open_round_pair(qpn_a, qpn_b, rounds);
 
       for (int r = 0; r < rounds; r++) begin
         nv_tb_qp sender = model.find(0, qpn_a);
@@ -249,7 +257,7 @@ package nv_tb_first_read_pkg;
           break;
         end
       store.rd_delay = null;
-      first_read_log = null;
+      remove_read_watch(reads);
       wait_idle(name);
 
       $display("figure: %s, %0d rounds, timer %0d x %0d, first reads in %0d to %0d cycles, others in %0d to %0d: %0d rounds with a resend read back while the first read was out, %0d with the confirming ACK taken while it was out, %0d with both; %0d send completions judged by A's send guard, %0d guard errors",
@@ -271,34 +279,3 @@ package nv_tb_first_read_pkg;
   endclass
 
 endpackage
-
-// Last read beats of engine A's memory for the first-read log
-module nv_tb_first_read_tap
-  import nv_tb_first_read_pkg::*;
-#(
-  parameter int ENGINE = 0
-) (
-  input logic       clk,
-  input logic       rst_n,
-  input logic       rvalid,
-  input logic       rready,
-  input logic [5:0] rid,
-  input logic       rlast
-);
-
-  always @(posedge clk)
-    if (ENGINE == 0 && rst_n && first_read_log != null && rvalid && rready && rlast)
-      first_read_log.read_last(int'(rid));
-
-endmodule
-
-bind nv_tb_axi_mem nv_tb_first_read_tap #(
-  .ENGINE (ENGINE)
-) u_first_read_tap (
-  .clk    (clk),
-  .rst_n  (rst_n),
-  .rvalid (rvalid),
-  .rready (rready),
-  .rid    (rid),
-  .rlast  (rlast)
-);

@@ -9,7 +9,6 @@ package nv_tb_open_hold_pkg;
   import nv_tb_confirm_pkg::*;
   import nv_tb_reset_pause_pkg::*;
   import nv_tb_first_read_pkg::*;
-  import nv_tb_hot_pkg::CQE_WRITE_ID;
 
   localparam int PROBE_LATENCY_MIN = 1200;
   localparam int PROBE_LATENCY_MAX = 1500;
@@ -17,7 +16,7 @@ package nv_tb_open_hold_pkg;
   localparam int OPEN_DELAY_MIN = 50;     // cycles from the confirmation to the open
   localparam int OPEN_DELAY_MAX = 150;
 
-  // Engine A's resend reads, fed by the memory tap
+  // Engine A's resend reads, fed by the read tap
   int              resend_reads_open;     // address taken, last beat not yet given
   longint unsigned resend_last_return;
 
@@ -35,7 +34,7 @@ package nv_tb_open_hold_pkg;
   // of A after it until the round ends, is answered after 1,200 to 1,500
   // cycles. The hold is released from here, at the read's address, so that
   // the latency and the release see the same read.
-  class nv_tb_probe_delay extends nv_tb_read_delay;
+  class nv_tb_probe_delay extends nv_tb_read_watch;
     nv_tb_probe_hold hold;
     bit              probing;
     longint unsigned probe_cycle;
@@ -50,11 +49,25 @@ package nv_tb_open_hold_pkg;
         probing = 1;
         probe_cycle = cycle;
         probe_id = id;
-        probe_latency = PROBE_LATENCY_MIN + int'($urandom % (PROBE_LATENCY_MAX - PROBE_LATENCY_MIN + 1));
+        probe_latency = draw(PROBE_LATENCY_MIN, PROBE_LATENCY_MAX);
         return probe_latency;
       end
-      if (probing) return PROBE_LATENCY_MIN + int'($urandom % (PROBE_LATENCY_MAX - PROBE_LATENCY_MIN + 1));
+      if (probing) return draw(PROBE_LATENCY_MIN, PROBE_LATENCY_MAX);
       return drawn;
+    endfunction
+
+    virtual function void read_address(int engine, int id);
+      if (engine == 0 && id >= RESEND_READ_ID) resend_reads_open++;
+    endfunction
+
+    virtual function void read_last(int engine, int id);
+      if (engine != 0 || id < RESEND_READ_ID) return;
+      resend_reads_open--;
+      resend_last_return = cycle;
+    endfunction
+
+    virtual function void reset(int engine);
+      if (engine == 0) resend_reads_open = 0;
     endfunction
   endclass
 
@@ -84,38 +97,10 @@ package nv_tb_open_hold_pkg;
     endfunction
   endclass
 
-  // Address cycle of the first completion write of engine A that carries a
-  // send completion of one QP
-  class nv_tb_send_done_time extends nv_tb_write_listener;
-    int              qpn;
-    longint unsigned addressed[$];
-    longint unsigned written;
-
-    virtual function void address(int engine, int id);
-      if (engine == 0 && id == CQE_WRITE_ID) addressed.push_back(cycle);
-    endfunction
-
-    virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
-      longint unsigned at;
-      if (engine != 0 || burst.id != CQE_WRITE_ID || addressed.size() == 0) return;
-      at = addressed.pop_front();
-      foreach (burst.data[b])
-        for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
-          if (burst.strb[b][CQE_BYTES * k +: CQE_BYTES] == '1) begin
-            logic [255:0] bits = burst.data[b][256 * k +: 256];
-            if (!bits[136] && int'(bits[127:112]) == qpn && written == 0) written = at;
-          end
-    endfunction
-
-    virtual function void reset(int engine);
-      if (engine == 0) addressed.delete();
-    endfunction
-  endclass
-
   class nv_tb_open_hold extends nv_tb_first_read;
     function new();
       super.new();
-      if (test_name == "open_behind_send_done") timer_defaults(16, 8 + $urandom % 23, 7);
+      if (test_name == "open_behind_send_done") probe_hold_timer();
     endfunction
 
     task unknown_qp_drops(output int unsigned value);
@@ -137,7 +122,7 @@ package nv_tb_open_hold_pkg;
       nv_tb_probe_hold hold = new;
       nv_tb_probe_delay delay = new;
       nv_tb_open_watch watch = new;
-      nv_tb_send_done_time done_time = new;
+      nv_tb_send_done_times done_time = new;
       nv_tb_store memory = get_store(0);
       int rounds = 3;
       int messages = 12;
@@ -153,6 +138,7 @@ package nv_tb_open_hold_pkg;
       hold.sender_qpn = qpn_a;
       delay.hold = hold;
       memory.rd_delay = delay;
+      read_watches.push_back(delay);
       set_filter(hold);
       links[1].watches.push_back(watch);
       write_listeners.push_back(done_time);
@@ -274,6 +260,7 @@ package nv_tb_open_hold_pkg;
 
       set_filter(null);
       memory.rd_delay = null;
+      remove_read_watch(delay);
       wait_idle(name);
       $display("figure: %s, %0d rounds, timer %0d x %0d: %0d rounds with frames of the new QP dropped", name, rounds,
                timeout_base, timer_div, failed_rounds);
@@ -288,39 +275,6 @@ package nv_tb_open_hold_pkg;
   endclass
 
 endpackage
-
-// Engine A's resend reads for the open test
-module nv_tb_open_hold_read_tap
-  import nv_tb_pkg::*;
-  import nv_tb_open_hold_pkg::*;
-#(
-  parameter int ENGINE = 0
-) (
-  input logic       clk,
-  input logic       rst_n,
-  input logic       arvalid,
-  input logic       arready,
-  input logic [5:0] arid,
-  input logic       rvalid,
-  input logic       rready,
-  input logic [5:0] rid,
-  input logic       rlast
-);
-
-  always @(posedge clk)
-    if (ENGINE == 0) begin
-      if (!rst_n) begin
-        resend_reads_open = 0;
-      end else begin
-        if (arvalid && arready && arid >= 6'h20 && arid <= 6'h21) resend_reads_open++;
-        if (rvalid && rready && rlast && rid >= 6'h20 && rid <= 6'h21) begin
-          resend_reads_open--;
-          resend_last_return = cycle;
-        end
-      end
-    end
-
-endmodule
 
 // Engine A's QP_CMD opens for the open test, taken when both address and data are
 module nv_tb_open_hold_command_tap
@@ -365,20 +319,6 @@ module nv_tb_open_hold_command_tap
     end
 
 endmodule
-
-bind nv_tb_axi_mem nv_tb_open_hold_read_tap #(
-  .ENGINE (ENGINE)
-) u_open_hold_read_tap (
-  .clk     (clk),
-  .rst_n   (rst_n),
-  .arvalid (arvalid),
-  .arready (arready),
-  .arid    (arid),
-  .rvalid  (rvalid),
-  .rready  (rready),
-  .rid     (rid),
-  .rlast   (rlast)
-);
 
 bind nv_tb_axil nv_tb_open_hold_command_tap #(
   .ENGINE (ENGINE)

@@ -190,6 +190,10 @@ package nv_tb_pkg;
   // Latency of one read burst, from its address to its first beat, chosen by a test
   virtual class nv_tb_read_delay;
     pure virtual function int latency(int id, longint unsigned addr, int beats, int drawn);
+
+    function int draw(int lo, int hi);
+      return lo + int'($urandom % (hi - lo + 1));
+    endfunction
   endclass
 
   class nv_tb_store;

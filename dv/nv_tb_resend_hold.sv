@@ -10,7 +10,6 @@ package nv_tb_resend_hold_pkg;
   import nv_tb_reset_pause_pkg::*;
   import nv_tb_open_hold_pkg::*;
 
-  localparam int LAST_PAYLOAD_READ_ID = 'h21;
   localparam int RESPONSE_LIMIT = 40;        // SACK to resend read request, in cycles
   localparam int SLOW_READ_MIN = 1200;
   localparam int SLOW_READ_MAX = 1500;
@@ -82,7 +81,7 @@ package nv_tb_resend_hold_pkg;
     virtual function int latency(int id, longint unsigned addr, int beats, int drawn);
       if (id > LAST_PAYLOAD_READ_ID) return drawn;
       if (a_armed && overlaps(addr, beats, a_lo, a_hi)) begin
-        int cycles = SLOW_READ_MIN + int'($urandom % (SLOW_READ_MAX - SLOW_READ_MIN + 1));
+        int cycles = draw(SLOW_READ_MIN, SLOW_READ_MAX);
         slow_bursts++;
         if (a_read == 0) begin
           a_read = $realtime;
@@ -142,13 +141,11 @@ package nv_tb_resend_hold_pkg;
     realtime written;
 
     virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
+      nv_tb_cqe_t cqes[$];
       if (engine != 0 || burst.id != CQE_WRITE_ID || written != 0) return;
-      foreach (burst.data[b])
-        for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
-          if (burst.strb[b][CQE_BYTES * k +: CQE_BYTES] == '1) begin
-            logic [255:0] bits = burst.data[b][256 * k +: 256];
-            if (!bits[136] && int'(bits[127:112]) == qpn_a) written = burst.issued;
-          end
+      send_cqes(burst, cqes);
+      foreach (cqes[i])
+        if (cqes[i].qpn == qpn_a) written = burst.issued;
     endfunction
   endclass
 

@@ -3,8 +3,9 @@
 SIM_VERSION_CMD := poppy --version
 SYN_VERSION_CMD := gatesyn --version
 
-# Simulation: compile and run in one call, exit 1 on $error or a failed assertion
-SIM_RUN := poppy sim --cache $(BUILD)/simcache
+# Simulation: compile and run in one call, exit 1 on $error or a failed assertion. The RTL sets no
+# time unit; the testbenches do, and the RTL takes theirs rather than a warning of the mix.
+SIM_RUN := poppy sim --cache $(BUILD)/simcache --timescale 1ns/1ps
 SIM_SEED_OPT := --seed
 SIM_TOP_OPT := --top
 SIM_FILES_OPT := -f

@@ -293,7 +293,9 @@ package nv_tb_rx_rate_pkg;
 
     // MINIMUM-SIZE PACKETS
     // Single-packet messages of one byte on many QPs, each a 60-byte frame
-    // after padding, released at one frame per 1.075 cycles.
+    // after padding, released at one frame per 1.075 cycles. Frame i leaves
+    // at the first cycle at or after i * interval + phase; in one fixed order
+    // of the QPs the count accepted depends on that phase.
     task test_rx_min_frames();
       nv_tb_rx_frame frames[$];
       nv_tb_progress placed;
@@ -305,16 +307,28 @@ package nv_tb_rx_rate_pkg;
       int messages = 32;
       int order[$];
       int unsigned order_seed;  // nonzero: one order of the QPs for every round, drawn from it
+      bit ascending;  // one order for every round, ascending QP number
       bit fixed_order;
+      string order_text;
       longint unsigned start;
       real interval = wire_cycles(MIN_FRAME_BYTES);
+      real phase = 0.0;  // fraction of a cycle by which every frame is released later
       real offered;
       string drop_text;
       void'($value$plusargs("RX_QPS=%d", qps));
       void'($value$plusargs("RX_MESSAGES=%d", messages));
       void'($value$plusargs("RX_INTERVAL=%f", interval));
+      void'($value$plusargs("RX_WIRE_PHASE=%f", phase));
+      if (phase < 0.0 || phase >= 1.0)
+        tb_error($sformatf("rx_min_frames: +RX_WIRE_PHASE=%f outside [0, 1)", phase));
       void'($value$plusargs("RX_FIXED_ORDER=%d", order_seed));
-      fixed_order = order_seed != 0;
+      ascending = $test$plusargs("RX_ASCENDING_ORDER");
+      if (ascending && order_seed != 0)
+        tb_error("rx_min_frames: +RX_ASCENDING_ORDER and +RX_FIXED_ORDER both given");
+      fixed_order = ascending || order_seed != 0;
+      order_text = ascending ? "ascending in every round" :
+                   fixed_order ? $sformatf("drawn from %0d for every round", order_seed) :
+                   "new random order in each round";
       set_host_latency(host_latency);
       host_cq_setup(1, 0, 14);
       for (int q = 0; q < qps; q++) begin
@@ -323,7 +337,7 @@ package nv_tb_rx_rate_pkg;
       end
       foreach (rx_qpn[q]) post_recvs(1, rx_qpn[q], messages, 64);
       // A linear congruential draw keeps the fixed order the same on every simulator seed
-      for (int i = order.size() - 1; fixed_order && i > 0; i--) begin
+      for (int i = order.size() - 1; order_seed != 0 && i > 0; i--) begin
         int j;
         order_seed = order_seed * 1103515245 + 12345;
         j = int'((order_seed >> 16) % (i + 1));
@@ -338,7 +352,7 @@ package nv_tb_rx_rate_pkg;
 
       placed = new(frames.size());
       start = cycle + 2 * INJECT_LEAD;
-      foreach (frames[i]) frames[i].due = start + longint'($ceil(i * interval));
+      foreach (frames[i]) frames[i].due = start + longint'($ceil(i * interval + phase));
       offered = real'(frames.size() - 1) / real'(frames[$].due - frames[0].due);
       fork
         watch_placement(placed);
@@ -351,9 +365,9 @@ package nv_tb_rx_rate_pkg;
       drop_text = drop_line(later, earlier, drops);
       accepted = delta(later, earlier, "PL_ACCEPTED");
 
-      $display("figure: rx_min_frames %0d one-byte messages on %0d QPs as 60-byte frames, host latency %0d cycles: offered %0.4f frames/cycle (%0.1f M frames/s, line rate 297.6), placed %0.4f packets/cycle over %0d cycles; %0d accepted; drops: %s; PL_COMPLETE_SKIPPED %0d",
-               frames.size(), qps, host_latency, offered, offered * 320.0, placed.bits_per_cycle() / 8.0,
-               placed.window(), accepted, drop_text, delta(later, earlier, "PL_COMPLETE_SKIPPED"));
+      $display("figure: rx_min_frames %0d one-byte messages on %0d QPs (%s) as 60-byte frames at wire phase %0.2f, host latency %0d cycles: offered %0.4f frames/cycle (%0.1f M frames/s, line rate 297.6), placed %0.4f packets/cycle over %0d cycles; %0d accepted; drops: %s; PL_COMPLETE_SKIPPED %0d",
+               frames.size(), qps, order_text, phase, host_latency, offered, offered * 320.0,
+               placed.bits_per_cycle() / 8.0, placed.window(), accepted, drop_text, delta(later, earlier, "PL_COMPLETE_SKIPPED"));
       if (late_frames != 0) tb_error($sformatf("rx_min_frames: %0d frames left later than planned", late_frames));
       if (offered > 1.0 / interval + 1e-6)
         tb_error($sformatf("rx_min_frames: offered %0.4f frames/cycle, above the line rate", offered));

@@ -70,7 +70,7 @@ A test ends with `PASS <test>`, or with one `$error` that gives the count and th
 | `+AXI_WR_ERR_HOLD=` | 0 | with 1, a failed write is not answered until every write error range of its memory has failed a write, which keeps the two failed lines of `cq_rewrite_fail_twice` out together |
 | `+HOST_LATENCY=` | 320 | fixed memory latency of `line_rate_*` and `retx_latency_*` in cycles (1,600 in `retx_latency_5us`) |
 | `+SMALL_INTERVAL=`, `+RETX_MTU_LOG=` | 4, 12 | cycles between B's short messages in `data_under_acks`, MTU of `retx_latency_*` |
-| `+RX_QPS=`, `+RX_MESSAGES=`, `+RX_INTERVAL=`, `+RX_SETTLE=`, `+RX_BACK_TO_BACK=`, `+RX_FIXED_ORDER=` | by test, 0 | receiving QPs and messages of `rx_rate_*`, cycles between frames of `rx_rate_min` (wire rate of 60-byte frames, 1.0752), extra cycles before the frames, frames of the MTU tests back to back on the stream rather than the wire, and a nonzero seed that gives `rx_rate_min` one order of its QPs for every round in place of a new random order in each |
+| `+RX_QPS=`, `+RX_MESSAGES=`, `+RX_INTERVAL=`, `+RX_SETTLE=`, `+RX_BACK_TO_BACK=`, `+RX_FIXED_ORDER=`, `+RX_ASCENDING_ORDER`, `+RX_WIRE_PHASE=` | by test, 0 | receiving QPs and messages of `rx_rate_*`, cycles between frames of `rx_rate_min` (wire rate of 60-byte frames, 1.0752), extra cycles before the frames, frames of the MTU tests back to back on the stream rather than the wire, a nonzero seed that gives `rx_rate_min` one order of its QPs for every round in place of a new random order in each, ascending QP order in every round instead, and the fraction of a cycle (0 to below 1) by which every frame of `rx_rate_min` leaves later |
 | `+LINK_DROP_PPM=`, `+LINK_DUP_PPM=`, `+LINK_REORDER_PPM=`, `+LINK_BAD_PPM=` | 0 | link faults per million frames |
 | `+LINK_REORDER_DEPTH=`, `+LINK_LATENCY=` | 4, 16 | reorder span, link delay in cycles |
 | `+LINK_TX_READY_PCT=`, `+LINK_BUBBLE_PCT=` | 100, 0 | TX backpressure, gaps inside RX frames |

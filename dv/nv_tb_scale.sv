@@ -319,7 +319,7 @@ package nv_tb_scale_pkg;
       int qps = 16;
       int messages = 8;
       int mtu_log = 12;
-      longint unsigned reference;
+      longint unsigned reference_cycles;
       longint unsigned duration;
       int unsigned timeouts;
       void'($value$plusargs("RETX_MTU_LOG=%d", mtu_log));
@@ -342,11 +342,11 @@ package nv_tb_scale_pkg;
         for (int i = 0; i < qps; i++) send(0, 10 + i, 65536);
       wait_idle("retx_latency");
       counter(0, "PP_TIMEOUTS", timeouts);
-      reference = longint'(real'(qps) * filter.count * (64'd1 << mtu_log) * 8.0 / LINE_RATE_BITS) + host_latency;
+      reference_cycles = longint'(real'(qps) * filter.count * (64'd1 << mtu_log) * 8.0 / LINE_RATE_BITS) + host_latency;
       duration = filter.resends == 0 ? 0 : filter.last_resend - filter.first_resend;
       $display("figure: retx_latency host latency %0d cycles: %0d frames dropped, %0d resent from cycle %0d to %0d, %0d cycles against %0d at 200 Gb/s plus one latency (%0.2f times), %0d sender timeouts",
                host_latency, filter.dropped, filter.resends, filter.first_resend, filter.last_resend, duration,
-               reference, real'(duration) / real'(reference), timeouts);
+               reference_cycles, real'(duration) / real'(reference_cycles), timeouts);
       if (filter.dropped != qps * filter.count)
         tb_error($sformatf("retx_latency: dropped %0d frames, not %0d", filter.dropped, qps * filter.count));
       if (filter.resends < filter.dropped)

@@ -13,8 +13,10 @@ import time
 
 from jobslots import Slots
 
+# The RTL sets no time unit and the testbenches do; --timescale gives the RTL theirs rather than a
+# warning of the mix.
 VERILATOR_FLAGS = [
-    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--timescale", "1ns/1ps",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
 PASS_LINE = re.compile(r"^\s*PASS\b", re.M)

@@ -63,6 +63,9 @@ module tb_axi_mux;
   logic      [  DATA_W-1:0] m_axi_wdata;
   logic      [  KEEP_W-1:0] m_axi_wstrb;
   logic                     m_axi_wlast;
+  // verilator lint_off MULTIDRIVEN
+  // The responses are driven by reset_probe while probe is set and by the memory model's block,
+  // which does nothing while probe is set, after it; the two never drive in the same cycle.
   logic                     m_axi_bvalid = 1'b0;
   logic                     m_axi_bready;
   logic      [AXI_ID_W-1:0] m_axi_bid = '0;
@@ -80,6 +83,7 @@ module tb_axi_mux;
   logic      [  DATA_W-1:0] m_axi_rdata = '0;
   logic      [         1:0] m_axi_rresp = '0;
   logic                     m_axi_rlast = 1'b0;
+  // verilator lint_on MULTIDRIVEN
 
   nv_axi_mux dut (
       .clk          (clk),

@@ -519,7 +519,7 @@ module tb_host_cmpl;
             if (rec_job[m].read_back) exp_read_q.push_back(m);
             exp_write_q.push_back(m);
             exp_done_q.push_back(m);
-            foreach (ring_q[c][i]) if (ring_q[c][i] == n) ring_q[c][i] = m;
+            for (int i = 0; i < ring_q[c].size(); i++) if (ring_q[c][i] == n) ring_q[c][i] = m;
             rewrites++;
           end else begin
             rec_done[n] = 1'b1;

@@ -876,7 +876,7 @@ module tb_rx_placement;
 
   // A write of the QP's session has failed
   function automatic bit q_error_seen(int q);
-    foreach (q_err_bursts[q][i]) if (q_err_bursts[q][i] >= q_err_from[q]) return 1;
+    for (int i = 0; i < q_err_bursts[q].size(); i++) if (q_err_bursts[q][i] >= q_err_from[q]) return 1;
     return 0;
   endfunction
 

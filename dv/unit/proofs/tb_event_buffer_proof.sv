@@ -83,7 +83,7 @@ module tb_event_buffer_proof;
     automatic int unsigned deq_pct = 50;
     void'($value$plusargs("CYCLES=%d", cycles));
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
-      automatic int unsigned left [u_harness.NUM_QP];
+      automatic int unsigned left[] = new[u_harness.NUM_QP];
       automatic bit          offered [3];
       automatic bit          keep [SOURCES];
       @(negedge clk);

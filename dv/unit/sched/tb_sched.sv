@@ -388,7 +388,6 @@ module tb_sched;
     disp_ok = 1'b0;
     cycle = 0;
     errors = 0;
-    ok_cycles = 0;
     total_enqueued = 0;
     total_dispatched = 0;
     window_on = 1'b0;

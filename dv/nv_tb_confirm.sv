@@ -17,17 +17,6 @@ package nv_tb_confirm_pkg;
   longint unsigned guard_judged[2];       // OK send completions of each engine's guard
   longint unsigned guard_violations[2];
 
-  // Send completions carried by one completion write, in slot order
-  function automatic void send_cqes(nv_tb_burst_t burst, output nv_tb_cqe_t cqes[$]);
-    cqes.delete();
-    foreach (burst.data[b])
-      for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
-        if (burst.strb[b][CQE_BYTES * k +: CQE_BYTES] == '1) begin
-          nv_tb_cqe_t cqe = unpack_cqe(burst.data[b][256 * k +: 256]);
-          if (!cqe.recv) cqes.push_back(cqe);
-        end
-  endfunction
-
   // PAYLOAD READ WATCH
   // A read latency that the read tap also tells of the payload reads of every
   // host memory, IDs up to LAST_PAYLOAD_READ_ID only
@@ -149,9 +138,9 @@ package nv_tb_confirm_pkg;
       if (snapshots.size() == 0) return;
       open = snapshots.pop_front();
       if (resp != 2'b00) return;
-      send_cqes(burst, cqes);
+      burst_cqes(burst, cqes);
       foreach (cqes[i])
-        if (cqes[i].status == ST_OK) send_written(int'(cqes[i].qpn), 16'(cqes[i].index), open);
+        if (!cqes[i].recv && cqes[i].status == ST_OK) send_written(int'(cqes[i].qpn), 16'(cqes[i].index), open);
     endfunction
 
     function void send_written(int qpn, logic [15:0] index, const ref nv_tb_payload_read open[$]);

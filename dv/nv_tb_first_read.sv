@@ -134,9 +134,9 @@ package nv_tb_first_read_pkg;
       longint unsigned at;
       if (engine != 0 || burst.id != CQE_WRITE_ID || addressed.size() == 0) return;
       at = addressed.pop_front();
-      send_cqes(burst, cqes);
+      burst_cqes(burst, cqes);
       foreach (cqes[i])
-        if (cqes[i].qpn == qpn) begin
+        if (!cqes[i].recv && cqes[i].qpn == qpn) begin
           if (written == 0) written = at;
           send_done(cqes[i], resp, at);
         end

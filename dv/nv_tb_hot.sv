@@ -204,14 +204,13 @@ package nv_tb_hot_pkg;
     longint unsigned hot_start;         // first beat of the latest hot frame
 
     virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
+      nv_tb_cqe_t cqes[$];
       if (engine != 1 || burst.id != CQE_WRITE_ID || resp != 2'b00) return;
-      foreach (burst.data[i])
-        for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
-          if (burst.strb[i][CQE_BYTES * k +: CQE_BYTES] == '1) begin
-            logic [255:0] bits = burst.data[i][256 * k +: 256];
-            int qpn = int'(bits[127:112]);
-            if (bits[136] && quiet.exists(qpn) && !written.exists(qpn)) written[qpn] = cycle;
-          end
+      burst_cqes(burst, cqes);
+      foreach (cqes[i]) begin
+        int qpn = int'(cqes[i].qpn);
+        if (cqes[i].recv && quiet.exists(qpn) && !written.exists(qpn)) written[qpn] = cycle;
+      end
     endfunction
 
     function void rx_first(const ref byte unsigned bytes[$]);

@@ -655,6 +655,15 @@ package nv_tb_model_pkg;
     realtime         issued;      // time the address was accepted
   } nv_tb_burst_t;
 
+  // Completion entries carried by one completion write, send and receive, in slot order
+  function automatic void burst_cqes(nv_tb_burst_t burst, output nv_tb_cqe_t cqes[$]);
+    cqes.delete();
+    foreach (burst.data[b])
+      for (int k = 0; k < LINE_BYTES / CQE_BYTES; k++)
+        if (burst.strb[b][CQE_BYTES * k +: CQE_BYTES] == '1)
+          cqes.push_back(unpack_cqe(burst.data[b][256 * k +: 256]));
+  endfunction
+
   // The tap reports each write burst to the model and then to every listener
   class nv_tb_write_listener;
     virtual function void address(int engine, int id);

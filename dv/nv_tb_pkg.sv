@@ -446,6 +446,19 @@ package nv_tb_pkg;
     int unsigned     slot;
   } nv_tb_cqe_t;
 
+  // One completion entry as 32 bytes
+  function automatic nv_tb_cqe_t unpack_cqe(logic [255:0] bits);
+    nv_tb_cqe_t c;
+    c.wr_id = bits[63:0];
+    c.byte_count = bits[95:64];
+    c.index = bits[111:96];
+    c.qpn = bits[127:112];
+    c.status = bits[135:128];
+    c.recv = bits[136];
+    c.reserved_ok = bits[143:137] == 0 && bits[247:144] == 0 && bits[255:249] == 0;
+    return c;
+  endfunction
+
   function automatic nv_tb_cqe_t decode_cqe(nv_tb_store store, longint unsigned addr);
     nv_tb_cqe_t c;
     c.wr_id = store.read_le(addr, 8);

@@ -143,9 +143,9 @@ package nv_tb_resend_hold_pkg;
     virtual function void response(int engine, nv_tb_burst_t burst, logic [1:0] resp);
       nv_tb_cqe_t cqes[$];
       if (engine != 0 || burst.id != CQE_WRITE_ID || written != 0) return;
-      send_cqes(burst, cqes);
+      burst_cqes(burst, cqes);
       foreach (cqes[i])
-        if (cqes[i].qpn == qpn_a) written = burst.issued;
+        if (!cqes[i].recv && cqes[i].qpn == qpn_a) written = burst.issued;
     endfunction
   endclass
 

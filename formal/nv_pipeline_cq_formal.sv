@@ -125,20 +125,14 @@ module nv_pipeline_cq_formal
   assign in_send_done = in_valid && (in_kind == CR_SEND_DONE);
 
   always_comb begin
-    in_req.kind        = in_kind;
-    in_req.qpn         = qp_value(in_qp);
-    in_req.upto_idx    = next_idx[in_qp];
-    in_req.lenerr_mask = in_lenerr;
-    in_req.status      = in_status;
-  end
-
-  always_comb begin
     in_entry.kind        = in_kind;
     in_entry.upto_idx    = next_idx[in_qp];
     in_entry.lenerr_mask = in_lenerr;
     in_entry.status      = in_status;
     in_entry.tag         = tag_index_t'(in_tag);
   end
+
+  assign in_req = as_request(in_qp, in_entry);
 
   // request shown in the output register for the first time
   logic      out_new;

@@ -1242,6 +1242,9 @@ module tb_host;
   bit parser_seen_ready       [NQP];
   bit parser_may              [NQP];  // CR_OPEN_DONE taken and no flush since
   int parser_probe_focus = -1;
+  int parser_sweep_qs[$];  // when not empty, one lookup a cycle, in turn over these QPs
+  int parser_sweep_turn;
+  int parser_early[NQP];  // lookups answered after a reset and before init_done rose
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1253,12 +1256,13 @@ module tb_host;
       if (parser_probe_pending) begin
         automatic int q = parser_probe_qpn;
         if (q < NQP) begin
-          if (qps_rd_ready && !parser_may[q]) begin
-            $error("parser sees QP %0d ready outside open-done and flush", q);
+          if (qps_rd_ready !== 1'b0 && !parser_may[q]) begin
+            $error("parser sees QP %0d ready (%b) outside open-done and flush", q, qps_rd_ready);
           end
-          if (qps_rd_ready) parser_seen_ready[q] = 1'b1;
-        end else if (qps_rd_ready) begin
-          $error("parser sees QPN %0d ready", q);
+          if (qps_rd_ready === 1'b1) parser_seen_ready[q] = 1'b1;
+          if (!init_done) parser_early[q]++;
+        end else if (qps_rd_ready !== 1'b0) begin
+          $error("parser sees QPN %0d ready (%b)", q, qps_rd_ready);
         end
       end
       parser_probe_pending = qps_rd_valid;
@@ -1269,12 +1273,18 @@ module tb_host;
       if (host_ev_valid && host_ev_ready && host_ev.kind == EV_QP_CMD) begin
         parser_may[host_ev.qpn] = 1'b0;
       end
-      qps_rd_valid <= ($urandom_range(3) == 0);
-      qps_rd_qpn <= (parser_probe_focus >= 0 && $urandom_range(
-          1
-      )) ? parser_probe_focus : $urandom_range(
-          NQP + 3
-      );
+      if (parser_sweep_qs.size() != 0) begin
+        qps_rd_valid <= 1'b1;
+        qps_rd_qpn <= qpn_t'(parser_sweep_qs[parser_sweep_turn%parser_sweep_qs.size()]);
+        parser_sweep_turn++;
+      end else begin
+        qps_rd_valid <= ($urandom_range(3) == 0);
+        qps_rd_qpn <= (parser_probe_focus >= 0 && $urandom_range(
+            1
+        )) ? parser_probe_focus : $urandom_range(
+            NQP + 3
+        );
+      end
     end
   end
 
@@ -1899,6 +1909,65 @@ module tb_host;
     check_counters("after reset in traffic");
   endtask
 
+  // A reset while QPs are open, then parser lookups of those QPs in every cycle until init_done.
+  // Each QP was seen ready before the reset; after it every QP is in reset, so each lookup
+  // must be answered not ready, the first one after reset included. The lowest and the
+  // highest QPN are among them, so in either direction of the sweep one of them is among the
+  // last it clears. All other units report done from the start, so init_done rises with the
+  // host interface's own sweeps.
+  task automatic test_reset_sweep();
+    int qs[3] = '{0, NQP / 2, NQP - 1};
+    int init_cycles;
+    foreach (qs[i]) begin
+      automatic int q = qs[i];
+      qp_open(q, 4, 4, 0, 1, 12);
+      parser_probe_focus = q;
+      parser_seen_ready[q] = 1'b0;
+      for (int c = 0; c < 200 && !parser_seen_ready[q]; c++) @(posedge clk);
+      if (!parser_seen_ready[q]) $error("parser never saw QP %0d ready before the reset", q);
+    end
+    parser_probe_focus = -1;
+    post_send(qs[1], 4);
+    post_recv(qs[2], 4);
+    repeat ($urandom_range(30, 5)) @(posedge clk);
+    do_reset($urandom_range(12, 3));
+    unit_init_done = '1;
+    foreach (qs[i]) parser_early[qs[i]] = 0;
+    parser_sweep_turn = 0;
+    foreach (qs[i]) parser_sweep_qs.push_back(qs[i]);
+    init_cycles = 0;
+    fork
+      release_with_access();
+      begin
+        @(posedge clk);
+        while (!init_done && init_cycles < 4 * NQP) begin
+          @(posedge clk);
+          init_cycles++;
+        end
+      end
+    join
+    if (!init_done) $error("init_done not back %0d cycles after the reset", init_cycles);
+    repeat (2) @(posedge clk);
+    parser_sweep_qs.delete();
+    $display("reset sweep: init_done %0d cycles after the reset, early lookups %0d %0d %0d",
+             init_cycles, parser_early[qs[0]], parser_early[qs[1]], parser_early[qs[2]]);
+    foreach (qs[i]) begin
+      if (parser_early[qs[i]] == 0) begin
+        $error("no lookup of QP %0d answered between the reset and init_done", qs[i]);
+      end
+    end
+    rd_check(A_STATUS, 1, "STATUS after the reset sweep");
+    cq_setup(0, 10);
+    cq_setup(1, 10);
+    foreach (qs[i]) expect_state(qs[i], Q_RESET, 0);
+    qp_open(qs[2], 4, 4, 0, 1, 12);
+    post_send(qs[2], 3);
+    post_recv(qs[2], 3);
+    poll_until_done();
+    qp_reset_and_wait(qs[2]);
+    check_counters("after the reset sweep");
+  endtask
+
   task automatic wait_fetched(input int q, input int sends, input int recvs);
     for (int t = 0; t < 2000; t++) begin
       if (delivered[q].size() == sends && fetched_rq[q].size() == recvs) return;
@@ -2294,6 +2363,7 @@ module tb_host;
     test_drain_busy();
     test_random(150);
     test_reset_in_traffic();
+    test_reset_sweep();
     test_error_burst();
     if (max_in_cache != SLOTS) $error("the send cache never filled: %0d", max_in_cache);
     foreach (drain_stalled[k]) begin

@@ -1243,7 +1243,6 @@ module tb_host;
   bit parser_may              [NQP];  // CR_OPEN_DONE taken and no flush since
   int parser_probe_focus = -1;
   int parser_sweep_qs[$];  // when not empty, one lookup a cycle, in turn over these QPs
-  int parser_sweep_turn;
   int parser_early[NQP];  // lookups answered after a reset and before init_done rose
 
   always @(posedge clk or negedge rst_n) begin
@@ -1275,8 +1274,7 @@ module tb_host;
       end
       if (parser_sweep_qs.size() != 0) begin
         qps_rd_valid <= 1'b1;
-        qps_rd_qpn <= qpn_t'(parser_sweep_qs[parser_sweep_turn%parser_sweep_qs.size()]);
-        parser_sweep_turn++;
+        qps_rd_qpn <= qpn_t'(parser_sweep_qs[cycle%parser_sweep_qs.size()]);
       end else begin
         qps_rd_valid <= ($urandom_range(3) == 0);
         qps_rd_qpn <= (parser_probe_focus >= 0 && $urandom_range(
@@ -1933,7 +1931,6 @@ module tb_host;
     do_reset($urandom_range(12, 3));
     unit_init_done = '1;
     foreach (qs[i]) parser_early[qs[i]] = 0;
-    parser_sweep_turn = 0;
     foreach (qs[i]) parser_sweep_qs.push_back(qs[i]);
     init_cycles = 0;
     fork
